@@ -1,0 +1,289 @@
+package imb_pkg;
+
+  // geometry limits
+`ifdef IMB_SMALL
+  localparam int unsigned Z_MAX = 4;
+  localparam int unsigned MB_MAX = 3;
+  localparam int unsigned NB_MAX = 6;
+  localparam int unsigned SLOTS = 4;
+`else
+  localparam int unsigned Z_MAX = 64;
+  localparam int unsigned MB_MAX = 8;
+  localparam int unsigned NB_MAX = 24;
+  localparam int unsigned SLOTS = 12;
+`endif
+  localparam int unsigned COL_WEIGHT_MAX = 6;
+  localparam int unsigned ITER_CAP_MAX = 32;
+  localparam int unsigned LOGICALS = 16;
+  localparam int unsigned WINDOWS = 2;
+  localparam int unsigned BANKS = 2;
+
+  // pipeline depth D: a layer issued D or more cycles after another sees its write-back
+  localparam int unsigned PIPE_DEPTH = 4;
+
+  // field widths
+  localparam int unsigned Z_W = $clog2(Z_MAX + 1);
+  localparam int unsigned SHIFT_W = (Z_MAX > 1) ? $clog2(Z_MAX) : 1;
+  localparam int unsigned LANE_W = SHIFT_W;
+  localparam int unsigned MB_W = $clog2(MB_MAX + 1);
+  localparam int unsigned ROW_W = (MB_MAX > 1) ? $clog2(MB_MAX) : 1;
+  localparam int unsigned NB_W = $clog2(NB_MAX + 1);
+  localparam int unsigned COL_W = (NB_MAX > 1) ? $clog2(NB_MAX) : 1;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned ITER_W = $clog2(ITER_CAP_MAX + 1);
+  localparam int unsigned LOGICAL_CNT_W = $clog2(LOGICALS + 1);
+  localparam int unsigned TAG_W = 8;
+  localparam int unsigned ROUND_W = 3;
+  localparam int unsigned OUTCOME_W = 16;
+  localparam int unsigned CORRECTION_W = LOGICALS;
+  localparam int unsigned CYCLES_W = 12;
+  localparam int unsigned BANK_W = 1;
+  localparam int unsigned WIN_W = 1;
+
+  // number formats
+  localparam int unsigned POST_W = 8;
+  localparam int unsigned LLR_W = 8;
+  localparam int unsigned QMAG_W = 7;
+  localparam int unsigned MAG_W = 5;
+  localparam int unsigned DELTA_W = MAG_W + 2;
+  localparam int unsigned NORM_W = 5;
+  localparam int unsigned CONF_W = 7;
+  localparam int signed POST_MAX = 127;
+  localparam int unsigned MAG_MAX = 31;
+  localparam int unsigned QMAG_MAX = 127;
+  localparam int unsigned CONF_FULL = 127;
+
+  // stream widths
+  localparam int unsigned AXIS_DATA_W = 64;
+  localparam int unsigned TUSER_W = TAG_W + ROUND_W + OUTCOME_W;
+
+  // apb
+  localparam int unsigned APB_ADDR_W = 14;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // register map, byte addresses
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 14'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_CTRL = 14'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_CMD = 14'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 14'h000C;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 14'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 14'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_COMMIT_ERROR = 14'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_BASE = 14'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_HIST_BASE = 14'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_GEOMETRY = 14'h0100;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_DECODE = 14'h0104;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_THRESHOLD = 14'h0108;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_DEADLINE = 14'h010C;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_OUTCOME_MAP = 14'h0140;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_SLOT_BASE = 14'h0200;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_LLR_BASE = 14'h1000;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_SUPPORT_BASE = 14'h2000;
+  localparam logic [31:0] ID_VALUE = 32'h494D_4201;
+  localparam int unsigned STAT_COUNTERS = 6;
+  localparam int unsigned HIST_BINS = 16;
+
+  // register reset values
+  localparam logic [NORM_W-1:0] NORM_RESET = NORM_W'(12);
+  localparam logic [ITER_W-1:0] ITER_CAP_RESET = ITER_W'(ITER_CAP_MAX);
+  localparam logic [CYCLES_W-1:0] DEADLINE_RESET = CYCLES_W'(432);
+
+  // worst-case core time of one job: JOB_FIXED + 2*NB + (cap + 1)*max(MB, D) + 3*D
+  localparam int unsigned JOB_FIXED_CYCLES = 16;
+  localparam int unsigned OUT_FIFO_DEPTH = 4;
+
+  // table memories: one row per bank and block-column
+  localparam int unsigned TABLE_ROW_W = 5;
+  localparam int unsigned TABLE_DEPTH = BANKS * (1 << TABLE_ROW_W);
+  localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
+  localparam int unsigned LLR_ROW_W = Z_MAX * LLR_W;
+  localparam int unsigned SUPPORT_ROW_W = LOGICALS * Z_MAX;
+
+  typedef enum logic [1:0] {
+    STATUS_DECODED = 2'd0,
+    STATUS_FRAME_ERROR = 2'd1,
+    STATUS_TIMEOUT = 2'd2
+  } job_status_e;
+
+  // lane vectors
+  typedef logic signed [POST_W-1:0] post_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef post_t [Z_MAX-1:0] post_word_t;
+  typedef delta_t [Z_MAX-1:0] delta_word_t;
+  typedef logic [Z_MAX-1:0] lane_mask_t;
+  typedef lane_mask_t [MB_MAX-1:0] window_syndrome_t;
+
+  // code configuration of one bank
+  typedef struct packed {
+    logic valid;
+    logic [COL_W-1:0] col;
+    logic [SHIFT_W-1:0] shift;
+  } slot_t;
+
+  typedef slot_t [SLOTS-1:0] row_slots_t;
+
+  typedef struct packed {
+    logic [MB_W-1:0] beats_per_round;
+    logic [MB_W-1:0] rounds;
+    logic [Z_W-1:0] z;
+    logic [NB_W-1:0] nb;
+    logic [MB_W-1:0] mb;
+  } geometry_t;
+
+  typedef struct packed {
+    geometry_t geometry;
+    row_slots_t [MB_MAX-1:0] rows;
+    logic [NORM_W-1:0] norm;
+    logic [ITER_W-1:0] iter_cap;
+    logic [LOGICAL_CNT_W-1:0] logicals;
+    logic [CONF_W-1:0] threshold;
+    logic [OUTCOME_W-1:0] check_mask;
+    logic [OUTCOME_W-1:0][OUTCOME_W-1:0] outcome_map;
+    logic [CYCLES_W-1:0] deadline;
+  } bank_cfg_t;
+
+  typedef bank_cfg_t [BANKS-1:0] bank_cfg_array_t;
+
+  // apb to code store
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] wdata;
+    logic [APB_DATA_W/8-1:0] strb;
+  } cfg_req_t;
+
+  typedef struct packed {
+    logic done;
+    logic error;
+    logic [APB_DATA_W-1:0] rdata;
+  } cfg_rsp_t;
+
+  typedef struct packed {
+    logic configured;
+    logic busy;
+    logic active_bank;
+    logic commit_done;
+    logic commit_error;
+    logic [7:0] error_code;
+  } store_status_t;
+
+  // commit validation failures, one bit per rule
+  localparam int unsigned CERR_GEOMETRY = 0;
+  localparam int unsigned CERR_FRAMING = 1;
+  localparam int unsigned CERR_SLOT_COL = 2;
+  localparam int unsigned CERR_SLOT_DUP = 3;
+  localparam int unsigned CERR_SHIFT = 4;
+  localparam int unsigned CERR_COL_WEIGHT = 5;
+  localparam int unsigned CERR_ITER_CAP = 6;
+  localparam int unsigned CERR_DECODE = 7;
+
+  // job binding and release, one per job
+  typedef struct packed {
+    logic valid;
+    logic bank;
+  } bank_event_t;
+
+  typedef struct packed {
+    logic valid;
+    logic window;
+  } window_event_t;
+
+  typedef struct packed {
+    logic valid;
+    logic window;
+    logic bank;
+  } close_event_t;
+
+  // table reads, data one cycle after the request
+  typedef struct packed {
+    logic valid;
+    logic bank;
+    logic [COL_W-1:0] col;
+  } table_req_t;
+
+  // window hand-off from ingest to the core
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [OUTCOME_W-1:0] outcome;
+    logic bank;
+    logic window;
+    logic frame_error;
+    logic zero_syndrome;
+  } job_desc_t;
+
+  // result token from the core to the decision unit
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [OUTCOME_W-1:0] outcome;
+    logic bank;
+    logic window;
+    job_status_e status;
+    logic converged;
+    logic [ITER_W-1:0] iterations;
+    logic [CONF_W-1:0] confidence;
+    logic [CORRECTION_W-1:0] correction;
+  } core_token_t;
+
+  // confidence pass
+  typedef struct packed {
+    logic valid;
+    logic bank;
+    logic [NB_W-1:0] nb;
+    logic [Z_W-1:0] z;
+    logic [LOGICAL_CNT_W-1:0] logicals;
+  } conf_start_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CONF_W-1:0] confidence;
+    logic [CORRECTION_W-1:0] correction;
+  } conf_result_t;
+
+  // decision beat on m_axis tdata, lsb first: tag, accept, converged, status,
+  // iterations, confidence, correction, corrected outcome
+  typedef struct packed {
+    logic [6:0] reserved;
+    logic [OUTCOME_W-1:0] corrected;
+    logic [CORRECTION_W-1:0] correction;
+    logic [CONF_W-1:0] confidence;
+    logic [5:0] iterations;
+    logic [1:0] status;
+    logic converged;
+    logic accept;
+    logic [TAG_W-1:0] tag;
+  } decision_beat_t;
+
+  typedef struct packed {
+    logic valid;
+    logic hist_eligible;
+    decision_beat_t beat;
+  } stats_event_t;
+
+  typedef struct packed {
+    logic frame_error;
+    logic tag_gap;
+    logic busy;
+  } ingest_event_t;
+
+  typedef struct packed {
+    logic [HIST_BINS-1:0][31:0] hist;
+    logic [31:0] tag_gaps;
+    logic [31:0] timeouts;
+    logic [31:0] frame_errors;
+    logic [31:0] converged;
+    logic [31:0] accepts;
+    logic [31:0] decisions;
+  } stats_snapshot_t;
+
+  // check state of one check: normalized minima, index of min1, message signs
+  typedef struct packed {
+    logic [SLOTS-1:0] signs;
+    logic [SLOT_W-1:0] index;
+    logic [MAG_W-1:0] min2;
+    logic [MAG_W-1:0] min1;
+  } check_state_t;
+
+  typedef check_state_t [Z_MAX-1:0] layer_state_t;
+
+endpackage

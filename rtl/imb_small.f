@@ -1,0 +1,2 @@
++define+IMB_SMALL
+-f rtl/imb.f
