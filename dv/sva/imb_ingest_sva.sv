@@ -1,0 +1,211 @@
+module imb_ingest_sva
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                           s_axis_tvalid_i,
+    input logic                           s_axis_tready_o,
+    input logic             [TUSER_W-1:0] s_axis_tuser_i,
+    input logic                           s_axis_tlast_i,
+    input logic                           regfile_ingest_enable_i,
+    input logic                           regfile_ingest_flush_i,
+    input bank_cfg_array_t                store_cfg_i,
+    input logic                           store_active_bank_i,
+    input logic                           store_configured_i,
+    input bank_event_t                    ingest_store_bind_o,
+    input job_desc_t                      ingest_core_desc_o,
+    input logic                           ingest_core_desc_valid_o,
+    input logic                           core_ingest_desc_ready_i,
+    input window_syndrome_t [WINDOWS-1:0] ingest_core_syndrome_o,
+    input window_event_t                  core_ingest_release_i,
+    input close_event_t                   ingest_decision_close_o,
+    input ingest_event_t                  ingest_event_o,
+
+    // internal
+    input logic close_taken,
+    input logic gate_open,
+    input logic desc_push_ready
+);
+
+  localparam int unsigned FLIGHT_W = $clog2(WINDOWS + 1);
+
+  logic                      beat_accept;
+  logic                      job_open_q;
+  logic       [FLIGHT_W-1:0] in_flight_q;
+  logic       [ WINDOWS-1:0] handed_q;
+  logic                      last_close_window_q;
+  logic                      close_seen_q;
+  logic       [   TAG_W-1:0] last_tag_q;
+  logic                      tag_seen_q;
+  logic       [ ROUND_W-1:0] beat_round;
+  logic       [   TAG_W-1:0] beat_tag;
+  lane_mask_t                desc_lane_valid;
+
+  assign beat_accept = s_axis_tvalid_i && s_axis_tready_o;
+  assign beat_tag = s_axis_tuser_i[TAG_W-1:0];
+  assign beat_round = s_axis_tuser_i[TAG_W+:ROUND_W];
+
+  // job and window bookkeeping
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_open_q <= 1'b0;
+      in_flight_q <= '0;
+      handed_q <= '0;
+      last_close_window_q <= 1'b0;
+      close_seen_q <= 1'b0;
+      last_tag_q <= '0;
+      tag_seen_q <= 1'b0;
+    end else begin
+      if (ingest_store_bind_o.valid || ingest_decision_close_o.valid) begin
+        job_open_q <= ingest_store_bind_o.valid && !ingest_decision_close_o.valid;
+      end
+      if (ingest_store_bind_o.valid != core_ingest_release_i.valid) begin
+        in_flight_q <= ingest_store_bind_o.valid ? in_flight_q + 1'b1 : in_flight_q - 1'b1;
+      end
+      for (int window = 0; window < WINDOWS; window++) begin
+        if (ingest_decision_close_o.valid && (ingest_decision_close_o.window == WIN_W'(window))) begin
+          handed_q[window] <= 1'b1;
+        end else if (core_ingest_release_i.valid
+                     && (core_ingest_release_i.window == WIN_W'(window))) begin
+          handed_q[window] <= 1'b0;
+        end
+      end
+      if (ingest_decision_close_o.valid) begin
+        last_close_window_q <= ingest_decision_close_o.window;
+        close_seen_q <= 1'b1;
+      end
+      if (ingest_store_bind_o.valid) begin
+        last_tag_q <= beat_tag;
+        tag_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // stream acceptance
+  assert property (@(posedge clk_i) !rst_ni |-> !s_axis_tready_o)
+  else $error("tready high in reset");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_configured_i |-> !s_axis_tready_o)
+  else $error("tready high before the first good commit");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_ingest_flush_i |-> !s_axis_tready_o)
+  else $error("beat accepted in a flush cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_ingest_flush_i |=> !ingest_event_o.busy)
+  else $error("job still open after a flush");
+
+  // job start
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_store_bind_o.valid |-> beat_accept && (beat_round == '0) && regfile_ingest_enable_i)
+  else $error("job started without an accepted round-0 beat while enabled");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_store_bind_o.valid |-> (ingest_store_bind_o.bank == store_active_bank_i))
+  else $error("job bound to an inactive bank");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingest_store_bind_o.valid |-> !job_open_q)
+  else $error("job started while another is open");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_event_o.tag_gap |-> ingest_store_bind_o.valid && tag_seen_q
+                               && (beat_tag != last_tag_q + TAG_W'(1)))
+  else $error("tag gap without a gap");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_store_bind_o.valid && tag_seen_q && (beat_tag != last_tag_q + TAG_W'(1))
+    |-> ingest_event_o.tag_gap)
+  else $error("tag gap missed");
+
+  // job close
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_decision_close_o.valid |-> job_open_q || ingest_store_bind_o.valid)
+  else $error("close without an open job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_decision_close_o.valid && close_seen_q
+    |-> (ingest_decision_close_o.window != last_close_window_q))
+  else $error("windows not filled alternately");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_event_o.frame_error |-> ingest_decision_close_o.valid)
+  else $error("frame error pulse without a close");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_decision_close_o.valid |-> desc_push_ready)
+  else $error("descriptor queue overflow");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) close_taken |-> gate_open)
+  else $error("last beat taken through a closed admission gate");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingest_event_o.busy == job_open_q)
+  else $error("busy differs from the open job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= FLIGHT_W'(WINDOWS))
+  else $error("more jobs in flight than windows");
+
+  // handed-over windows
+  for (genvar window = 0; window < WINDOWS; window++) begin : g_window
+    assert property (@(posedge clk_i) disable iff (!rst_ni) handed_q[window] |=> $stable(
+        ingest_core_syndrome_o[window]
+    ))
+    else $error("window written while the core owns it");
+  end
+
+  // descriptor hand-off
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o && !core_ingest_desc_ready_i
+    |=> ingest_core_desc_valid_o && $stable(
+      ingest_core_desc_o
+  ))
+  else $error("descriptor changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o |-> handed_q[ingest_core_desc_o.window])
+  else $error("descriptor for a window not handed over");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o
+    |-> ingest_core_desc_o.zero_syndrome == (ingest_core_syndrome_o[ingest_core_desc_o.window] == '0))
+  else $error("zero-syndrome flag disagrees with the window");
+
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane
+    assign desc_lane_valid[lane] = (Z_W'(lane) < store_cfg_i[ingest_core_desc_o.bank].geometry.z);
+  end
+
+  for (genvar row = 0; row < MB_MAX; row++) begin : g_row
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ingest_core_desc_valid_o
+      && (MB_W'(row) >= store_cfg_i[ingest_core_desc_o.bank].geometry.mb)
+      |-> (ingest_core_syndrome_o[ingest_core_desc_o.window][row] == '0))
+    else $error("window row past MB not zero");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ingest_core_desc_valid_o
+      |-> ((ingest_core_syndrome_o[ingest_core_desc_o.window][row] & ~desc_lane_valid) == '0))
+    else $error("window lane past Z not zero");
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{s_axis_tuser_i, ingest_decision_close_o.bank};
+
+  // framing cases seen
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_decision_close_o.valid && !ingest_event_o.frame_error);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_decision_close_o.valid && ingest_event_o.frame_error && !beat_accept && s_axis_tvalid_i);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) regfile_ingest_flush_i && job_open_q);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingest_event_o.tag_gap);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    s_axis_tvalid_i && s_axis_tlast_i && !s_axis_tready_o && job_open_q && !gate_open);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_store_bind_o.valid && ingest_decision_close_o.valid);
+
+endmodule

@@ -1,0 +1,192 @@
+module imb_regfile_sva
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                             psel_i,
+    input logic                             penable_i,
+    input logic                             pwrite_i,
+    input logic          [  APB_ADDR_W-1:0] paddr_i,
+    input logic          [  APB_DATA_W-1:0] pwdata_i,
+    input logic          [APB_DATA_W/8-1:0] pstrb_i,
+    input logic          [  APB_DATA_W-1:0] prdata_o,
+    input logic                             pready_o,
+    input logic                             pslverr_o,
+    input logic                             irq_o,
+    input logic                             regfile_ingest_enable_o,
+    input logic                             regfile_ingest_flush_o,
+    input cfg_req_t                         regfile_store_cfg_req_o,
+    input cfg_rsp_t                         store_regfile_cfg_rsp_i,
+    input logic                             regfile_store_commit_o,
+    input store_status_t                    store_regfile_status_i,
+    input ingest_event_t                    ingest_regfile_event_i,
+    input stats_event_t                     decision_regfile_event_i,
+    input logic                             regfile_stats_snapshot_o,
+    input logic                             regfile_stats_clear_o
+);
+
+  localparam int unsigned IRQ_W = 5;
+
+  logic             access;
+  logic             complete;
+  logic             setup;
+  logic             addr_config;
+  logic             addr_mapped;
+  logic             addr_read_only;
+  logic             cmd_commit_write;
+  logic             any_command;
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_model_q;
+  logic [IRQ_W-1:0] irq_enable_model_q;
+  logic             write_done;
+
+  assign setup = psel_i && !penable_i;
+  assign access = psel_i && penable_i;
+  assign complete = access && pready_o;
+  assign addr_config = (paddr_i >= REG_CFG_GEOMETRY);
+  assign cmd_commit_write = pwrite_i && (paddr_i == REG_CMD) && pwdata_i[0] && pstrb_i[0];
+  assign any_command = regfile_store_commit_o || regfile_ingest_flush_o
+                       || regfile_stats_snapshot_o || regfile_stats_clear_o;
+  assign write_done = complete && pwrite_i && !pslverr_o;
+
+  // local register map
+  always_comb begin
+    addr_mapped = 1'b1;
+    addr_read_only = 1'b0;
+    case (paddr_i)
+      REG_ID, REG_STATUS, REG_COMMIT_ERROR: addr_read_only = 1'b1;
+      REG_CTRL, REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE: addr_read_only = 1'b0;
+      default: begin
+        if ((paddr_i[1:0] == 2'b00) && (paddr_i >= REG_STAT_BASE)
+            && (paddr_i < REG_STAT_BASE + APB_ADDR_W'(4 * STAT_COUNTERS))) begin
+          addr_read_only = 1'b1;
+        end else if ((paddr_i[1:0] == 2'b00) && (paddr_i >= REG_HIST_BASE)
+                     && (paddr_i < REG_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS))) begin
+          addr_read_only = 1'b1;
+        end else begin
+          addr_mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // interrupt model
+  assign irq_set = {
+    decision_regfile_event_i.valid && (decision_regfile_event_i.beat.status == STATUS_TIMEOUT),
+    ingest_regfile_event_i.tag_gap,
+    ingest_regfile_event_i.frame_error,
+    store_regfile_status_i.commit_error,
+    store_regfile_status_i.commit_done
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_model_q <= '0;
+      irq_enable_model_q <= '0;
+    end else begin
+      if (write_done && (paddr_i == REG_IRQ_STATUS) && pstrb_i[0]) begin
+        irq_model_q <= (irq_model_q & ~pwdata_i[IRQ_W-1:0]) | irq_set;
+      end else begin
+        irq_model_q <= irq_model_q | irq_set;
+      end
+      if (write_done && (paddr_i == REG_IRQ_ENABLE) && pstrb_i[0]) begin
+        irq_enable_model_q <= pwdata_i[IRQ_W-1:0];
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_IRQ_STATUS) |-> prdata_o[IRQ_W-1:0] == irq_model_q)
+  else $error("irq status read differs from the set and clear history");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(
+      |(irq_model_q & irq_enable_model_q)
+  ))
+  else $error("irq_o is not the registered masked status");
+
+  // reset levels
+  assert property (@(posedge clk_i)
+    !rst_ni |-> !pready_o && !pslverr_o && !irq_o && !any_command && !regfile_ingest_enable_o)
+  else $error("regfile output high in reset");
+
+  // wait states
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !addr_config |-> pready_o)
+  else $error("wait state on a local register");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) complete && addr_config |-> $past(
+      store_regfile_cfg_rsp_i.done
+  ))
+  else $error("configuration access completed before the store answered");
+
+  // local decode
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !addr_config && !addr_mapped |-> pslverr_o && (prdata_o == '0))
+  else $error("unmapped address without an error");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && pwrite_i && !addr_config && addr_read_only |-> pslverr_o)
+  else $error("write to a read-only register without an error");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_ID) |-> (prdata_o == ID_VALUE) && !pslverr_o)
+  else $error("id register wrong");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_CMD) |-> (prdata_o == '0) && !pslverr_o)
+  else $error("command register does not read zero");
+
+  // configuration requests
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_store_cfg_req_o.valid |-> psel_i && addr_config)
+  else $error("configuration request outside a configuration access");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_store_cfg_req_o.valid && !store_regfile_cfg_rsp_i.done
+    |=> regfile_store_cfg_req_o.valid && $stable(
+      regfile_store_cfg_req_o
+  ))
+  else $error("configuration request dropped or changed before done");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_regfile_cfg_rsp_i.done |-> regfile_store_cfg_req_o.valid)
+  else $error("store answered without a request");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_store_cfg_req_o.valid && store_regfile_cfg_rsp_i.done |=> !regfile_store_cfg_req_o.valid)
+  else $error("configuration request held after done");
+
+  // commands
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_store_commit_o |-> !store_regfile_status_i.busy)
+  else $error("commit issued while the store is busy");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    setup && cmd_commit_write && (store_regfile_status_i.busy || regfile_store_commit_o)
+    |=> pslverr_o ##1 !any_command)
+  else $error("refused commit write acted");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_command |-> $past(
+      write_done && (paddr_i == REG_CMD) && pstrb_i[0]
+  ))
+  else $error("command pulse without a command write");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_command |=> !any_command)
+  else $error("command pulse longer than one cycle");
+
+  logic unused_fields;
+  assign unused_fields = ^{pwdata_i, pstrb_i, store_regfile_cfg_rsp_i, store_regfile_status_i,
+                           ingest_regfile_event_i, decision_regfile_event_i};
+
+  // register accesses seen
+  cover property (@(posedge clk_i) disable iff (!rst_ni) complete && pslverr_o && cmd_commit_write);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && addr_config && pslverr_o && pwrite_i);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_set[4] && irq_enable_model_q[4]);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_stats_snapshot_o && regfile_stats_clear_o);
+
+endmodule

@@ -1,0 +1,357 @@
+module imb_ingest
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // syndrome stream
+    input  logic                   s_axis_tvalid_i,
+    output logic                   s_axis_tready_o,
+    input  logic [AXIS_DATA_W-1:0] s_axis_tdata_i,
+    input  logic [    TUSER_W-1:0] s_axis_tuser_i,
+    input  logic                   s_axis_tlast_i,
+
+    // control
+    input logic regfile_ingest_enable_i,
+    input logic regfile_ingest_flush_i,
+
+    // code store
+    input  bank_cfg_array_t                           store_cfg_i,
+    input  logic                                      store_active_bank_i,
+    input  logic                                      store_configured_i,
+    input  logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
+    output bank_event_t                               ingest_store_bind_o,
+
+    // core
+    input  logic             [CYCLES_W-1:0] core_ingest_remaining_i,
+    output job_desc_t                       ingest_core_desc_o,
+    output logic                            ingest_core_desc_valid_o,
+    input  logic                            core_ingest_desc_ready_i,
+    output window_syndrome_t [ WINDOWS-1:0] ingest_core_syndrome_o,
+    input  window_event_t                   core_ingest_release_i,
+
+    // decision unit and status
+    output close_event_t  ingest_decision_close_o,
+    output ingest_event_t ingest_event_o
+);
+
+  localparam int unsigned DESC_W = $bits(job_desc_t);
+  localparam int unsigned GATE_W = CYCLES_W + 1;
+  localparam int unsigned DESC_COUNT_W = $clog2(WINDOWS + 1);
+
+  typedef enum logic [1:0] {
+    FRAME_IDLE = 2'd0,
+    FRAME_OPEN = 2'd1,
+    FRAME_DISCARD = 2'd2
+  } frame_state_e;
+
+  typedef struct packed {
+    logic [OUTCOME_W-1:0] outcome;
+    logic [ROUND_W-1:0] round;
+    logic [TAG_W-1:0] tag;
+  } beat_user_t;
+
+  typedef struct packed {
+    logic [ROW_W-1:0] beat;
+    logic [ROW_W-1:0] position;
+    logic [ROUND_W-1:0] round;
+    logic first_round;
+  } frame_count_t;
+
+  localparam frame_count_t FRAME_COUNT_START = '{
+      beat: '0,
+      position: '0,
+      round: '0,
+      first_round: 1'b1
+  };
+
+  frame_state_e                        state_q;
+  frame_state_e                        state_d;
+  logic                                state_en;
+  frame_count_t                        count_q;
+  frame_count_t                        count_d;
+  frame_count_t                        count_beat;
+  logic             [       TAG_W-1:0] job_tag_q;
+  logic                                job_bank_q;
+  logic                                job_window_q;
+  logic                                job_zero_q;
+  logic                                job_zero_d;
+  logic                                tag_seen_q;
+  logic                                next_window_q;
+  logic             [     WINDOWS-1:0] window_busy_q;
+  logic             [     WINDOWS-1:0] window_busy_d;
+  window_syndrome_t [     WINDOWS-1:0] window_q;
+  lane_mask_t                          raw_q              [MB_MAX];
+
+  beat_user_t                          beat_user;
+  logic                                beat_bank;
+  logic             [        MB_W-1:0] beat_mb;
+  logic             [        MB_W-1:0] beat_bpr;
+  logic             [         Z_W-1:0] beat_z;
+  lane_mask_t                          lane_valid;
+  lane_mask_t                          beat_raw;
+  lane_mask_t                          beat_detector;
+  logic                                beat_detector_zero;
+  logic                                beat_final;
+  logic                                beat_closes;
+  logic                                beat_good;
+  logic                                position_last;
+  logic             [      GATE_W-1:0] gate_need;
+  logic                                gate_open;
+
+  logic                                frame_open;
+  logic                                beat_present;
+  logic                                flush;
+  logic                                start_candidate;
+  logic                                start_allowed;
+  logic                                start_fire;
+  logic                                rule_a;
+  logic                                rule_b;
+  logic                                take_open;
+  logic                                take_beat;
+  logic                                drop_beat;
+  logic                                beat_accept;
+
+  logic                                close_valid;
+  logic                                close_taken;
+  job_desc_t                           close_desc;
+  logic                                desc_push_ready;
+  logic             [DESC_COUNT_W-1:0] desc_count;
+  logic                                desc_full;
+
+  // beat fields
+  assign beat_user = beat_user_t'(s_axis_tuser_i);
+  assign frame_open = (state_q == FRAME_OPEN);
+  assign beat_bank = frame_open ? job_bank_q : store_active_bank_i;
+  assign beat_mb = store_cfg_i[beat_bank].geometry.mb;
+  assign beat_bpr = store_cfg_i[beat_bank].geometry.beats_per_round;
+  assign beat_z = store_cfg_i[beat_bank].geometry.z;
+  assign count_beat = frame_open ? count_q : FRAME_COUNT_START;
+
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane_valid
+    assign lane_valid[lane] = (Z_W'(lane) < beat_z);
+  end
+
+  // detector formation
+  assign beat_raw = s_axis_tdata_i[Z_MAX-1:0] & lane_valid;
+  assign beat_detector = count_beat.first_round ? beat_raw : (beat_raw ^ raw_q[count_beat.position]);
+  assign beat_detector_zero = (beat_detector == '0);
+
+  // position in the job
+  assign beat_final = (MB_W'(count_beat.beat) == beat_mb - MB_W'(1));
+  assign position_last = (MB_W'(count_beat.position) == beat_bpr - MB_W'(1));
+  assign beat_closes = s_axis_tlast_i || beat_final;
+  assign beat_good = s_axis_tlast_i && beat_final;
+
+  // admission gate for a job's last beat
+  assign gate_need = GATE_W'(core_ingest_remaining_i) + GATE_W'(store_job_cycles_i[beat_bank]);
+  assign gate_open = (gate_need <= GATE_W'(store_cfg_i[beat_bank].deadline));
+
+  // framing rules
+  assign beat_present = s_axis_tvalid_i && store_configured_i;
+  assign flush = regfile_ingest_flush_i;
+
+  always_comb begin
+    start_candidate = 1'b0;
+    rule_a = 1'b0;
+    rule_b = 1'b0;
+    unique case (state_q)
+      FRAME_OPEN: begin
+        rule_a = (beat_user.round == '0) && (beat_user.tag != job_tag_q);
+        rule_b = !rule_a && ((beat_user.round != count_q.round) || (beat_user.tag != job_tag_q));
+      end
+      FRAME_DISCARD: begin
+        start_candidate = (beat_user.round == '0) && (beat_user.tag != job_tag_q);
+      end
+      default: begin
+        start_candidate = (beat_user.round == '0);
+      end
+    endcase
+  end
+
+  assign start_allowed = regfile_ingest_enable_i && !window_busy_q[next_window_q]
+                         && (!beat_closes || gate_open);
+  assign start_fire = beat_present && !flush && start_candidate && start_allowed;
+  assign take_open = beat_present && !flush && frame_open && !rule_a && !rule_b
+                     && (!beat_closes || gate_open);
+  assign take_beat = start_fire || take_open;
+  assign drop_beat = beat_present && !flush
+                     && ((frame_open && rule_b) || (!frame_open && !start_candidate));
+  assign beat_accept = take_beat || drop_beat;
+  assign s_axis_tready_o = beat_accept;
+
+  // frame state
+  always_comb begin
+    state_en = 1'b0;
+    state_d  = state_q;
+    if (flush) begin
+      state_en = 1'b1;
+      state_d  = FRAME_IDLE;
+    end else if (beat_present && frame_open && rule_a) begin
+      state_en = 1'b1;
+      state_d  = FRAME_IDLE;
+    end else if (take_beat && !beat_closes) begin
+      state_en = 1'b1;
+      state_d  = FRAME_OPEN;
+    end else if (beat_accept) begin
+      state_en = 1'b1;
+      state_d  = s_axis_tlast_i ? FRAME_IDLE : FRAME_DISCARD;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= FRAME_IDLE;
+    end else if (state_en) begin
+      state_q <= state_d;
+    end
+  end
+
+  // beat counters
+  always_comb begin
+    count_d = count_beat;
+    count_d.beat = count_beat.beat + ROW_W'(1);
+    if (position_last) begin
+      count_d.position = '0;
+      count_d.round = count_beat.round + ROUND_W'(1);
+      count_d.first_round = 1'b0;
+    end else begin
+      count_d.position = count_beat.position + ROW_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= FRAME_COUNT_START;
+    end else if (take_beat) begin
+      count_q <= count_d;
+    end
+  end
+
+  // job identity
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_tag_q <= '0;
+      job_bank_q <= 1'b0;
+      job_window_q <= 1'b0;
+      tag_seen_q <= 1'b0;
+      next_window_q <= 1'b0;
+    end else if (start_fire) begin
+      job_tag_q <= beat_user.tag;
+      job_bank_q <= store_active_bank_i;
+      job_window_q <= next_window_q;
+      tag_seen_q <= 1'b1;
+      next_window_q <= !next_window_q;
+    end
+  end
+
+  assign job_zero_d = (start_fire || job_zero_q) && beat_detector_zero;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_zero_q <= 1'b1;
+    end else if (take_beat) begin
+      job_zero_q <= job_zero_d;
+    end
+  end
+
+  // window ownership
+  always_comb begin
+    window_busy_d = window_busy_q;
+    if (core_ingest_release_i.valid) begin
+      window_busy_d[core_ingest_release_i.window] = 1'b0;
+    end
+    if (start_fire) begin
+      window_busy_d[next_window_q] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_busy_q <= '0;
+    end else if (start_fire || core_ingest_release_i.valid) begin
+      window_busy_q <= window_busy_d;
+    end
+  end
+
+  // window buffers
+  // A starting beat clears the rest of its window, so rows past MB and rows
+  // never reached by a short job read as zero.
+  for (genvar window = 0; window < WINDOWS; window++) begin : g_window
+    for (genvar row = 0; row < MB_MAX; row++) begin : g_row
+      logic       row_start;
+      logic       row_take;
+      lane_mask_t row_data;
+
+      assign row_start = start_fire && (next_window_q == WIN_W'(window));
+      assign row_take = take_open && (job_window_q == WIN_W'(window))
+                        && (count_q.beat == ROW_W'(row));
+      assign row_data = (row_start && (row != 0)) ? '0 : beat_detector;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          window_q[window][row] <= '0;
+        end else if (row_start || row_take) begin
+          window_q[window][row] <= row_data;
+        end
+      end
+    end
+  end
+
+  assign ingest_core_syndrome_o = window_q;
+
+  // previous round, raw
+  always_ff @(posedge clk_i) begin
+    if (take_beat) begin
+      raw_q[count_beat.position] <= beat_raw;
+    end
+  end
+
+  // job close
+  assign close_taken = take_beat && beat_closes;
+  assign close_valid = close_taken
+                       || (frame_open && (flush || (beat_present && rule_a) || drop_beat));
+
+  always_comb begin
+    close_desc.tag = start_fire ? beat_user.tag : job_tag_q;
+    close_desc.outcome = (close_taken && s_axis_tlast_i) ? beat_user.outcome : '0;
+    close_desc.bank = start_fire ? store_active_bank_i : job_bank_q;
+    close_desc.window = start_fire ? next_window_q : job_window_q;
+    close_desc.frame_error = !(close_taken && beat_good);
+    close_desc.zero_syndrome = close_taken ? job_zero_d : job_zero_q;
+  end
+
+  // descriptors to the core
+  // Every queued descriptor holds a window, so the queue never fills.
+  imb_fifo #(
+      .WIDTH(DESC_W),
+      .DEPTH(WINDOWS)
+  ) u_desc_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(close_valid),
+      .push_ready_o(desc_push_ready),
+      .push_data_i (close_desc),
+      .pop_valid_o (ingest_core_desc_valid_o),
+      .pop_ready_i (core_ingest_desc_ready_i),
+      .pop_data_o  (ingest_core_desc_o),
+      .count_o     (desc_count),
+      .full_o      (desc_full)
+  );
+
+  // events
+  assign ingest_store_bind_o.valid = start_fire;
+  assign ingest_store_bind_o.bank = store_active_bank_i;
+
+  assign ingest_decision_close_o.valid = close_valid;
+  assign ingest_decision_close_o.window = close_desc.window;
+  assign ingest_decision_close_o.bank = close_desc.bank;
+
+  assign ingest_event_o.frame_error = close_valid && close_desc.frame_error;
+  assign ingest_event_o.tag_gap = start_fire && tag_seen_q && (beat_user.tag != job_tag_q + TAG_W'(1));
+  assign ingest_event_o.busy = frame_open;
+
+  logic unused_status;
+  assign unused_status = ^{desc_push_ready, desc_count, desc_full, s_axis_tdata_i};
+
+endmodule
