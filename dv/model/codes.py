@@ -1,0 +1,355 @@
+"""Quasi-cyclic test codes for the decoder, built and checked over GF(2)."""
+
+import argparse
+from dataclasses import dataclass, field
+
+import galois
+import numpy as np
+
+GF2 = galois.GF(2)
+
+MB_LIMIT = 8
+NB_LIMIT = 24
+Z_LIMIT = 64
+SLOT_LIMIT = 12
+COL_WEIGHT_LIMIT = 6
+LOGICAL_LIMIT = 16
+
+DATA = 0
+MEASUREMENT = 1
+
+
+@dataclass
+class QcCode:
+    name: str
+    z: int
+    nb: int
+    rows: list
+    rounds: int = 1
+    kinds: np.ndarray = None
+    logicals: np.ndarray = None
+    dual: np.ndarray = None
+    notes: dict = field(default_factory=dict)
+
+    @property
+    def mb(self):
+        return len(self.rows)
+
+    @property
+    def bpr(self):
+        return self.mb // self.rounds
+
+    @property
+    def n(self):
+        return self.nb * self.z
+
+    def parity(self):
+        h = np.zeros((self.mb * self.z, self.n), dtype=np.uint8)
+        lanes = np.arange(self.z)
+        for r, slots in enumerate(self.rows):
+            for col, shift in slots:
+                h[r * self.z + lanes, col * self.z + (lanes + shift) % self.z] = 1
+        return h
+
+    def support_matrix(self):
+        return self.logicals.reshape(len(self.logicals), self.n)
+
+    def syndrome(self, errors):
+        errors = np.atleast_2d(errors).astype(np.int64)
+        return (errors @ self.parity().T.astype(np.int64)) & 1
+
+    def logical_flips(self, errors):
+        errors = np.atleast_2d(errors).astype(np.int64)
+        return (errors @ self.support_matrix().T.astype(np.int64)) & 1
+
+    def column_kinds(self):
+        return np.repeat(self.kinds, self.z)
+
+    def check_limits(self, mb_max=MB_LIMIT, nb_max=NB_LIMIT, z_max=Z_LIMIT, slots=SLOT_LIMIT):
+        assert 1 <= self.mb <= mb_max and 1 <= self.nb <= nb_max and 2 <= self.z <= z_max
+        assert self.mb % self.rounds == 0
+        weight = np.zeros(self.nb, dtype=int)
+        for row in self.rows:
+            cols = [col for col, _ in row]
+            assert len(row) <= slots
+            assert len(set(cols)) == len(cols)
+            assert all(0 <= col < self.nb for col in cols)
+            assert all(0 <= shift < self.z for _, shift in row)
+            weight[cols] += 1
+        assert weight.max() <= COL_WEIGHT_LIMIT
+        assert self.logicals is None or len(self.logicals) <= LOGICAL_LIMIT
+
+
+def rank(matrix):
+    return int(np.linalg.matrix_rank(GF2(np.asarray(matrix, dtype=np.uint8))))
+
+
+class _Span:
+    """Incremental GF(2) row space with one pivot per stored row."""
+
+    def __init__(self, width):
+        self.rows = np.zeros((0, width), dtype=np.uint8)
+        self.pivots = []
+
+    def reduce(self, vector):
+        vector = vector.copy()
+        for row, pivot in zip(self.rows, self.pivots):
+            if vector[pivot]:
+                vector ^= row
+        return vector
+
+    def add(self, vector):
+        vector = self.reduce(vector)
+        nonzero = np.flatnonzero(vector)
+        if len(nonzero) == 0:
+            return False
+        pivot = nonzero[0]
+        hit = self.rows[:, pivot] == 1
+        self.rows[hit] ^= vector
+        self.rows = np.vstack([self.rows, vector])
+        self.pivots.append(pivot)
+        return True
+
+
+def pick_logicals(hx, hz):
+    """Basis of ker(hz) that is independent of the row space of hx."""
+    k = hx.shape[1] - rank(hx) - rank(hz)
+    candidates = np.asarray(GF2(hz).null_space(), dtype=np.uint8)
+    span = _Span(hx.shape[1])
+    for row in hx:
+        span.add(row)
+    chosen = []
+    for index in np.argsort(candidates.sum(axis=1), kind="stable"):
+        if span.add(candidates[index]):
+            chosen.append(candidates[index])
+        if len(chosen) == k:
+            break
+    assert len(chosen) == k
+    return np.array(chosen, dtype=np.uint8)
+
+
+def check_commutation(hx, hz, supports):
+    """Stabilizers commute, supports commute with hz and are independent of hx."""
+    hx_g, hz_g, sup_g = GF2(hx), GF2(hz), GF2(supports)
+    assert not np.any(hx_g @ hz_g.T)
+    assert not np.any(hz_g @ sup_g.T)
+    k = hx.shape[1] - rank(hx) - rank(hz)
+    assert len(supports) == k
+    assert rank(np.vstack([hx, supports])) == rank(hx) + k
+
+
+def add_measurement_columns(rows, first_col):
+    return [list(slots) + [(first_col + r, 0)] for r, slots in enumerate(rows)]
+
+
+def bivariate_bicycle(name, l, m, a_terms, b_terms, generator=(1, 1), measurement=True):
+    """BB code with A and B as sums of monomials x^i y^j, in QC form over the cyclic
+    subgroup spanned by generator, so every term must fall in its own coset."""
+    elements = [(i, j) for i in range(l) for j in range(m)]
+    order = 1
+    step = generator
+    while step != (0, 0):
+        step = ((step[0] + generator[0]) % l, (step[1] + generator[1]) % m)
+        order += 1
+    z = order
+    coset = {}
+    position = {}
+    representatives = []
+    for element in elements:
+        if element in coset:
+            continue
+        c = len(representatives)
+        representatives.append(element)
+        for k in range(z):
+            member = ((element[0] + k * generator[0]) % l, (element[1] + k * generator[1]) % m)
+            coset[member] = c
+            position[member] = k
+    mb = len(representatives)
+    size = l * m
+
+    def add(u, t):
+        return ((u[0] + t[0]) % l, (u[1] + t[1]) % m)
+
+    rows = []
+    for c, rep in enumerate(representatives):
+        slots = []
+        for part, terms in enumerate((a_terms, b_terms)):
+            for term in terms:
+                target = add(rep, term)
+                slots.append((part * mb + coset[target], position[target]))
+        rows.append(slots)
+
+    # opposite stabilizers [B^T | A^T], columns in QC order
+    column = {v: coset[v] * z + position[v] for v in elements}
+    hz = np.zeros((size, 2 * size), dtype=np.uint8)
+    for u_index, u in enumerate(elements):
+        for part, terms in enumerate((b_terms, a_terms)):
+            for term in terms:
+                v = ((u[0] - term[0]) % l, (u[1] - term[1]) % m)
+                hz[u_index, part * size + column[v]] = 1
+
+    nb_data = 2 * mb
+    code = QcCode(name=name, z=z, nb=nb_data, rows=rows)
+    code.kinds = np.full(nb_data, DATA, dtype=np.uint8)
+    hx = code.parity()
+    supports = pick_logicals(hx, hz)
+    check_commutation(hx, hz, supports)
+    code.dual = hz
+    code.logicals = supports.reshape(len(supports), nb_data, z)
+    code.notes = {"n": 2 * size, "k": len(supports)}
+    return with_measurements(code) if measurement else code
+
+
+def hypergraph_product(name, z, h1_shifts, h2, measurement=True):
+    """HGP of a QC classical code H1 (block matrix of single shifts, None for zero)
+    and a small binary code H2, as [I (x) H1 | H2^T (x) I]."""
+    h2 = np.asarray(h2, dtype=np.uint8)
+    a, b = len(h1_shifts), len(h1_shifts[0])
+    r, c = h2.shape
+    lanes = np.arange(z)
+    h1 = np.zeros((a * z, b * z), dtype=np.uint8)
+    for i in range(a):
+        for j in range(b):
+            if h1_shifts[i][j] is not None:
+                h1[i * z + lanes, j * z + (lanes + h1_shifts[i][j]) % z] = 1
+
+    rows = []
+    for j2 in range(c):
+        for i in range(a):
+            slots = [(j2 * b + j, h1_shifts[i][j]) for j in range(b) if h1_shifts[i][j] is not None]
+            slots += [(c * b + i2 * a + i, 0) for i2 in range(r) if h2[i2, j2]]
+            rows.append(slots)
+
+    nb_data = c * b + r * a
+    code = QcCode(name=name, z=z, nb=nb_data, rows=rows)
+    code.kinds = np.full(nb_data, DATA, dtype=np.uint8)
+    hx = code.parity()
+    expected = np.hstack([np.kron(np.eye(c, dtype=np.uint8), h1), np.kron(h2.T, np.eye(a * z, dtype=np.uint8))])
+    assert np.array_equal(hx, expected)
+    hz = np.hstack([np.kron(h2, np.eye(b * z, dtype=np.uint8)), np.kron(np.eye(r, dtype=np.uint8), h1.T)])
+    supports = pick_logicals(hx, hz)
+    check_commutation(hx, hz, supports)
+    code.dual = hz
+    code.logicals = supports.reshape(len(supports), nb_data, z)
+    code.notes = {"n": nb_data * z, "k": len(supports)}
+    return with_measurements(code) if measurement else code
+
+
+def with_measurements(code):
+    """One identity column per check block, for a faulty syndrome measurement."""
+    rows = add_measurement_columns(code.rows, code.nb)
+    out = QcCode(name=code.name, z=code.z, nb=code.nb + code.mb, rows=rows, dual=code.dual, notes=dict(code.notes))
+    out.kinds = np.concatenate([code.kinds, np.full(code.mb, MEASUREMENT, dtype=np.uint8)])
+    out.logicals = np.concatenate([code.logicals, np.zeros((len(code.logicals), code.mb, code.z), np.uint8)], axis=1)
+    out.notes["data_nb"] = code.nb
+    return out
+
+
+def window(code, rounds):
+    """Repeated-measurement window: round t sees its own data errors and the
+    measurement errors of rounds t and t-1, because detectors XOR consecutive rounds."""
+    base_mb, base_nb = code.mb, code.nb
+    meas_first = rounds * base_nb
+    rows = []
+    for t in range(rounds):
+        for r, slots in enumerate(code.rows):
+            row = [(t * base_nb + col, shift) for col, shift in slots]
+            row.append((meas_first + t * base_mb + r, 0))
+            if t > 0:
+                row.append((meas_first + (t - 1) * base_mb + r, 0))
+            rows.append(row)
+    nb = rounds * base_nb + rounds * base_mb
+    out = QcCode(name=f"{code.name}_r{rounds}", z=code.z, nb=nb, rows=rows, rounds=rounds, dual=code.dual)
+    out.kinds = np.concatenate([np.tile(code.kinds, rounds), np.full(rounds * base_mb, MEASUREMENT, np.uint8)])
+    logicals = np.zeros((len(code.logicals), nb, code.z), dtype=np.uint8)
+    for t in range(rounds):
+        logicals[:, t * base_nb : (t + 1) * base_nb] = code.logicals
+    out.logicals = logicals
+    out.notes = dict(code.notes, rounds=rounds)
+    return out
+
+
+def random_code(name, mb, nb, z, slots, seed, logicals=LOGICAL_LIMIT, rounds=1, col_weight=COL_WEIGHT_LIMIT):
+    """Random QC structure with random supports, for datapath, latency and throughput runs."""
+    rng = np.random.default_rng(seed)
+    while True:
+        weight = np.zeros(nb, dtype=int)
+        rows = []
+        for _ in range(mb):
+            free = np.flatnonzero(weight < col_weight)
+            if len(free) < slots:
+                break
+            light = free[np.argsort(weight[free] + rng.random(len(free)), kind="stable")][:slots]
+            cols = sorted(int(c) for c in light)
+            weight[cols] += 1
+            rows.append([(col, int(rng.integers(z))) for col in cols])
+        if len(rows) == mb:
+            break
+    code = QcCode(name=name, z=z, nb=nb, rows=rows, rounds=rounds)
+    code.kinds = np.full(nb, DATA, dtype=np.uint8)
+    code.logicals = (rng.random((logicals, nb, z)) < 0.1).astype(np.uint8)
+    code.notes = {"n": nb * z, "k": logicals}
+    return code
+
+
+def gross_code():
+    """[[144,12,12]] with A = x^3 + y + y^2, B = y^3 + x + x^2 (l = 12, m = 6), Z = 12."""
+    return bivariate_bicycle("bb144", 12, 6, [(3, 0), (0, 1), (0, 2)], [(0, 3), (1, 0), (2, 0)])
+
+
+def bb90_window(rounds=2):
+    """[[90,8,10]] with A = x^9 + y + y^2, B = 1 + x^2 + x^7 (l = 15, m = 3), Z = 15."""
+    base = bivariate_bicycle("bb90", 15, 3, [(9, 0), (0, 1), (0, 2)], [(0, 0), (2, 0), (7, 0)], measurement=False)
+    return window(base, rounds)
+
+
+def hgp_code():
+    """HGP of a 2x2 QC cycle code (Z = 16, one codeword) and the cyclic repetition code of length 4."""
+    h2 = [[1, 1, 0, 0], [0, 1, 1, 0], [0, 0, 1, 1], [1, 0, 0, 1]]
+    return hypergraph_product("hgp16", 16, [[0, 1], [3, 9]], h2)
+
+
+def full_size_code(rounds=1, seed=11):
+    return random_code(f"full_r{rounds}", 8, 24, 64, 12, seed=seed, rounds=rounds)
+
+
+def small_codes():
+    return [
+        random_code("small_z2", 2, 4, 2, 3, seed=21, logicals=3),
+        random_code("small_z3", 3, 6, 3, 4, seed=22, logicals=5, col_weight=3),
+        random_code("small_z4", 3, 6, 4, 4, seed=23, logicals=16, rounds=3),
+    ]
+
+
+def test_codes():
+    return {"bb144": gross_code(), "hgp16": hgp_code(), "bb90_r2": bb90_window(2)}
+
+
+def sample_errors(code, p_data, p_meas, frames, rng):
+    p = np.where(code.column_kinds() == MEASUREMENT, p_meas, p_data)
+    return (rng.random((frames, code.n)) < p).astype(np.uint8)
+
+
+def describe(code):
+    weights = np.zeros(code.nb, dtype=int)
+    for row in code.rows:
+        for col, _ in row:
+            weights[col] += 1
+    return (
+        f"{code.name}: MB {code.mb} NB {code.nb} Z {code.z} rounds {code.rounds} "
+        f"slots/row {max(len(r) for r in code.rows)} col weight {weights.max()} "
+        f"logicals {len(code.logicals)} notes {code.notes}"
+    )
+
+
+def main():
+    parser = argparse.ArgumentParser(description="build the test codes and print their shapes")
+    parser.parse_args()
+    codes = list(test_codes().values()) + [full_size_code(), full_size_code(rounds=8)] + small_codes()
+    for code in codes:
+        code.check_limits()
+        print(describe(code))
+
+
+if __name__ == "__main__":
+    main()

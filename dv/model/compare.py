@@ -1,0 +1,195 @@
+"""Fixed point against floating point on random error patterns.
+
+Both models run the same layer schedule on the same patterns. The float model
+works in prior units (priors scaled exactly as the fixed table before
+rounding), so the float acceptance rule is the fixed one with the threshold
+taken as the same number of units: converged and confidence >= threshold."""
+
+import argparse
+import multiprocessing
+import sys
+import time
+
+import numpy as np
+
+import codes
+import decoder
+
+TOLERANCE = 0.10
+MEASUREMENT_RATIO = 0.5
+
+# The truncating normalization attenuates small messages, and at 12/16 the
+# fixed decoder drops hard frames that the float decoder keeps (see the sweep),
+# so the gated comparison runs at 14/16.
+NORM = 14
+PRIOR_MAX = 14
+
+# code, physical error rates, threshold in prior units
+PLAN = [
+    ("bb144", (0.03, 0.04, 0.05), 8),
+    ("hgp16", (0.01, 0.015, 0.02), 8),
+]
+EXTRA = [("bb90_r2", (0.01, 0.02, 0.03), 8)]
+
+
+def priors(code, p, p_meas, prior_max, fixed):
+    """Prior table in units, the largest prior being prior_max; the fixed table rounds."""
+    llr = np.log((1 - np.array([p, p_meas])) / np.array([p, p_meas]))
+    units = llr * prior_max / llr.max()
+    table = np.where(code.kinds[:, None] == codes.MEASUREMENT, units[1], units[0])
+    table = np.broadcast_to(table, (code.nb, code.z))
+    return np.round(table).astype(np.int64) if fixed else table.astype(np.float64)
+
+
+def run(code, p, frames, seed, prior_max=14, norm=12, depth=decoder.PIPE_DEPTH, cap=32, threshold=16, models=(True, False)):
+    rng = np.random.default_rng(seed)
+    p_meas = p * MEASUREMENT_RATIO
+    errors = codes.sample_errors(code, p, p_meas, frames, rng)
+    syndromes = code.syndrome(errors).reshape(frames, code.mb, code.z)
+    actual = code.logical_flips(errors) @ (1 << np.arange(len(code.logicals)))
+    out = {}
+    for fixed in models:
+        table = priors(code, p, p_meas, prior_max, fixed)
+        result = decoder.decode(code.rows, code.nb, code.z, table, syndromes, code.logicals, norm, cap, depth, fixed)
+        accepted = result.converged & (result.confidence >= threshold)
+        failed = accepted & (result.correction != actual)
+        out[fixed] = {
+            "accepted": int(accepted.sum()),
+            "failed": int(failed.sum()),
+            "converged": int(result.converged.sum()),
+            "iterations": float(result.iterations[result.converged].mean()) if result.converged.any() else 0.0,
+        }
+    return out
+
+
+_CODES = {}
+
+
+def point(task):
+    """One comparison point, run in a worker process."""
+    name, p, frames, seed, prior_max, norm, depth, threshold, models = task
+    if not _CODES:
+        _CODES.update(codes.test_codes())
+    return run(_CODES[name], p, frames, seed, prior_max, norm, depth, threshold=threshold, models=models)
+
+
+def relative(fixed, floating):
+    if floating == 0:
+        return 0.0 if fixed == 0 else float("inf")
+    return fixed / floating - 1.0
+
+
+def rates(entry):
+    accept = entry["accepted"]
+    return accept, (entry["failed"] / accept if accept else 0.0)
+
+
+def table(header, rows):
+    widths = [max(len(str(x)) for x in column) for column in zip(header, *rows)]
+    rule = "  ".join("=" * w for w in widths)
+    lines = [rule, "  ".join(str(h).ljust(w) for h, w in zip(header, widths)), rule]
+    lines += ["  ".join(str(x).ljust(w) for x, w in zip(row, widths)) for row in rows]
+    return lines + [rule, ""]
+
+
+def main():
+    parser = argparse.ArgumentParser(description="fixed-point against floating-point decoding")
+    parser.add_argument("--frames", type=int, default=20000)
+    parser.add_argument("--quick", action="store_true", help="2,000 patterns and a short sweep, not gated")
+    parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--out", help="write the RST tables here")
+    parser.add_argument("--extra", action="store_true", help="also report the two-round window code")
+    parser.add_argument("--jobs", type=int, default=2, help="worker processes")
+    args = parser.parse_args()
+    frames = 2000 if args.quick else args.frames
+    sweep_frames = 500 if args.quick else 5000
+    began = time.time()
+    text, misses = [], []
+    plan = PLAN + (EXTRA if args.extra else [])
+    main_tasks = [
+        (name, p, frames, (args.seed, index), PRIOR_MAX, NORM, decoder.PIPE_DEPTH, threshold, (True, False))
+        for name, rate_list, threshold in plan
+        for index, p in enumerate(rate_list)
+    ]
+    sweep_tasks = [
+        (name, rate_list[1], sweep_frames, (args.seed, 99), prior_max, norm, decoder.PIPE_DEPTH,
+         round(threshold * prior_max / PRIOR_MAX), (True, False))
+        for name, rate_list, threshold in PLAN
+        for prior_max in (12, 14, 16)
+        for norm in (10, 12, 13, 14)
+    ]
+    depth_tasks = [
+        (name, p, frames, (args.seed, index), PRIOR_MAX, NORM, 1, threshold, (True,))
+        for name, rate_list, threshold in PLAN
+        for index, p in enumerate(rate_list)
+    ]
+    tasks = main_tasks + sweep_tasks + depth_tasks
+    with multiprocessing.Pool(args.jobs) as pool:
+        results = pool.map(point, tasks, chunksize=1)
+    main_out = results[: len(main_tasks)]
+    sweep_out = results[len(main_tasks) : len(main_tasks) + len(sweep_tasks)]
+    depth_out = results[len(main_tasks) + len(sweep_tasks) :]
+
+    # main comparison
+    rows = []
+    for task, out in zip(main_tasks, main_out):
+        name, p, threshold = task[0], task[1], task[7]
+        fixed_accept, fixed_lfr = rates(out[True])
+        float_accept, float_lfr = rates(out[False])
+        d_accept = relative(fixed_accept, float_accept)
+        d_lfr = relative(fixed_lfr, float_lfr)
+        gated = any(name == entry[0] for entry in PLAN)
+        for label, value in (("acceptance", d_accept), ("logical failure", d_lfr)):
+            if gated and abs(value) > TOLERANCE:
+                misses.append(f"{name} p={p}: {label} differs by {value:+.1%}")
+        rows.append(
+            (name, p, threshold, fixed_accept, float_accept, f"{d_accept:+.1%}",
+             f"{fixed_lfr:.2e} ({out[True]['failed']})", f"{float_lfr:.2e} ({out[False]['failed']})", f"{d_lfr:+.1%}",
+             "yes" if gated else "no")
+        )
+    text += ["Fixed point against floating point", "-" * 34, "",
+             f"{frames} patterns per rate, measurement errors at half the data rate, largest prior {PRIOR_MAX} units, "
+             f"normalization {NORM}/16, D = 4, cap 32. Failure is the rate among accepted frames, with the count in "
+             "parentheses.", ""]
+    text += table(("code", "p", "threshold", "accepted fixed", "accepted float", "difference",
+                   "failure fixed", "failure float", "difference", "gated"), rows)
+
+    # prior scale and normalization sweep
+    rows = []
+    for task, out in zip(sweep_tasks, sweep_out):
+        fa, fl = rates(out[True])
+        ga, gl = rates(out[False])
+        rows.append((task[0], task[1], task[4], task[5], task[7], f"{relative(fa, ga):+.1%}", f"{relative(fl, gl):+.1%}",
+                     out[True]["converged"], out[False]["converged"]))
+    text += ["Prior scale and normalization", "-" * 29, "",
+             f"{sweep_frames} patterns per point, threshold scaled with the prior. Reported, not gated.", ""]
+    text += table(("code", "p", "largest prior", "norm", "threshold", "acceptance", "logical failure",
+                   "converged fixed", "converged float"), rows)
+
+    # pipeline depth, fixed point
+    rows = []
+    by_point = {(t[0], t[1]): out[True] for t, out in zip(main_tasks, main_out)}
+    for task, out in zip(depth_tasks, depth_out):
+        deep, shallow = by_point[(task[0], task[1])], out[True]
+        rows.append((task[0], task[1], deep["converged"], f"{deep['iterations']:.2f}",
+                     shallow["converged"], f"{shallow['iterations']:.2f}"))
+    text += ["Pipeline depth", "-" * 14, "", f"Fixed point, {frames} patterns per rate.", ""]
+    text += table(("code", "p", "converged D=4", "mean iterations D=4", "converged D=1", "mean iterations D=1"), rows)
+
+    text.append(f"Run time {time.time() - began:.0f} s.")
+    text.append("")
+    if args.quick:
+        text.append("Quick run with too few patterns for the target, so nothing is gated.")
+        misses = []
+    else:
+        text.append("Target met." if not misses else "Target missed: " + "; ".join(misses) + ".")
+    report = "\n".join(text) + "\n"
+    print(report)
+    if args.out:
+        with open(args.out, "w", encoding="utf-8") as handle:
+            handle.write(report)
+    return 1 if misses else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,260 @@
+"""Layered normalized min-sum core: issue schedule, bit-exact fixed point and a
+floating-point twin that runs the same schedule, vectorized over frames."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+PIPE_DEPTH = 4
+POST_MAX = 127
+MAG_MAX = 31
+QMAG_MAX = 127
+CONF_FULL = 127
+FLOAT_MISSING = 1.0e6
+
+
+@dataclass
+class Issue:
+    cycle: int
+    layer: int
+    iteration: int
+
+
+@dataclass
+class Schedule:
+    issues: list
+    depth: int
+    first_issue: dict
+    last_issue: dict
+
+    def last_writeback(self, iteration):
+        return self.last_issue[iteration] + self.depth - 1
+
+
+def row_masks(rows):
+    return [sum(1 << col for col, _ in slots) for slots in rows]
+
+
+def layer_order(masks, depth, cycle, history, last_issue_cycle, pending):
+    """One scheduler decision: the eligible layer with least overlap, or None."""
+    recent = 0
+    for when, mask in history:
+        if cycle - when <= depth - 1:
+            recent |= mask
+    best = None
+    for layer in pending:
+        previous = last_issue_cycle.get(layer)
+        if previous is not None and cycle - previous < depth:
+            continue
+        overlap = bin(masks[layer] & recent).count("1")
+        if best is None or overlap < best[0] or (overlap == best[0] and layer < best[1]):
+            best = (overlap, layer)
+    return None if best is None else best[1]
+
+
+def build_schedule(rows, depth, iterations):
+    """Issue cycles of iterations 1..iterations, counted from the first issue."""
+    masks = row_masks(rows)
+    issues, history, last_issue_cycle = [], [], {}
+    first_issue, last_issue = {}, {}
+    cycle = 0
+    for iteration in range(1, iterations + 1):
+        pending = list(range(len(rows)))
+        while pending:
+            layer = layer_order(masks, depth, cycle, history, last_issue_cycle, pending)
+            if layer is not None:
+                pending.remove(layer)
+                issues.append(Issue(cycle, layer, iteration))
+                history.append((cycle, masks[layer]))
+                last_issue_cycle[layer] = cycle
+                first_issue.setdefault(iteration, cycle)
+                last_issue[iteration] = cycle
+            history = [(when, mask) for when, mask in history if cycle + 1 - when <= depth - 1]
+            cycle += 1
+    return Schedule(issues, depth, first_issue, last_issue)
+
+
+class Arithmetic:
+    """Number format of the core: fixed (saturating integers) or float."""
+
+    def __init__(self, fixed, norm):
+        self.fixed = fixed
+        self.norm = norm
+
+    def zeros(self, shape):
+        return np.zeros(shape, dtype=np.int16 if self.fixed else np.float64)
+
+    def clamp(self, value):
+        return np.clip(value, -POST_MAX, POST_MAX) if self.fixed else value
+
+    def missing(self):
+        return QMAG_MAX if self.fixed else FLOAT_MISSING
+
+    def normalize(self, magnitude):
+        if self.fixed:
+            return np.minimum(MAG_MAX, (magnitude.astype(np.int32) * self.norm) >> 4).astype(np.int16)
+        return magnitude * (self.norm / 16.0)
+
+    def full_scale(self):
+        return CONF_FULL if self.fixed else np.inf
+
+
+def layer_update(arith, p_read, syndrome, state):
+    """Check-node update of one layer. p_read is (slots, Z, frames) as read and
+    state is None before the layer's first update in the job; returns dR and the
+    new check state (min1, min2, index, signs)."""
+    slots = len(p_read)
+    if state is None:
+        r_old = arith.zeros(p_read.shape)
+    else:
+        min1, min2, index, signs = state
+        r_old = arith.zeros(p_read.shape)
+        for j in range(slots):
+            magnitude = np.where(index == j, min2, min1)
+            r_old[j] = np.where(signs[j], -magnitude, magnitude)
+    q = arith.clamp(p_read - r_old)
+    q_sign = q < 0
+    q_mag = np.abs(q)
+
+    # running search, so a tie keeps the lowest slot
+    min1 = np.full(q_mag.shape[1:], arith.missing(), dtype=q_mag.dtype)
+    min2 = min1.copy()
+    index = np.zeros(q_mag.shape[1:], dtype=np.int8)
+    parity = syndrome.astype(bool)
+    for j in range(slots):
+        index = np.where(q_mag[j] < min1, np.int8(j), index)
+        min2 = np.minimum(min2, np.maximum(min1, q_mag[j]))
+        min1 = np.minimum(min1, q_mag[j])
+        parity = parity ^ q_sign[j]
+
+    n1 = arith.normalize(min1)
+    n2 = arith.normalize(min2)
+    signs = parity[None] ^ q_sign
+    r_new = arith.zeros(p_read.shape)
+    for j in range(slots):
+        magnitude = np.where(index == j, n2, n1)
+        r_new[j] = np.where(signs[j], -magnitude, magnitude)
+    return r_new - r_old, (n1, n2, index, signs)
+
+
+@dataclass
+class Result:
+    converged: np.ndarray
+    iterations: np.ndarray
+    confidence: np.ndarray
+    correction: np.ndarray
+    posterior: np.ndarray
+
+
+def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_DEPTH, fixed=True):
+    """Decode frames sharing one configuration.
+
+    priors: (nb, z) or (frames, nb, z), syndromes: (frames, mb, z) bits,
+    supports: (logicals, nb, z) bits. Posteriors are held column-major as
+    (nb * z, frames) so that per-slot work runs on contiguous rows."""
+    arith = Arithmetic(fixed, norm)
+    syndromes = np.asarray(syndromes, dtype=np.uint8)
+    frames, mb = syndromes.shape[0], syndromes.shape[1]
+    priors = np.broadcast_to(np.asarray(priors), (frames, nb, z)).reshape(frames, nb * z)
+    if fixed:
+        p = np.ascontiguousarray(np.clip(priors.astype(np.int16), -POST_MAX, POST_MAX).T)
+    else:
+        p = np.ascontiguousarray(priors.astype(np.float64).T)
+
+    lanes = np.arange(z)
+    columns = [np.array([col * z + (lanes + shift) % z for col, shift in slots], dtype=np.intp) for slots in code_rows]
+
+    converged = np.zeros(frames, dtype=bool)
+    iterations = np.zeros(frames, dtype=np.int32)
+    final = p.copy()
+
+    # iteration zero
+    zero = ~syndromes.reshape(frames, -1).any(axis=1) & (p >= 0).all(axis=0)
+    converged[zero] = True
+
+    # finished frames leave the working set, so later cycles cost only what is still running
+    live = np.flatnonzero(~zero)
+    p = np.ascontiguousarray(p[:, live])
+    syn = np.ascontiguousarray(syndromes[live].transpose(1, 2, 0).astype(bool))
+    schedule = build_schedule(code_rows, depth, cap)
+    states = [None] * mb
+    satisfied = {k: np.ones(len(live), dtype=bool) for k in range(1, cap + 1)}
+    flipped, pending = {}, {}
+    verdicts = {schedule.last_writeback(k): k for k in range(1, cap + 1)}
+    by_cycle = {issue.cycle: issue for issue in schedule.issues}
+
+    for cycle in range(schedule.last_writeback(cap) + 1):
+        if len(live) == 0:
+            break
+        issue = by_cycle.get(cycle)
+        if issue is not None:
+            r = issue.layer
+            p_read = p[columns[r]]
+            satisfied[issue.iteration] &= ~check_fails(p_read, syn[r])
+            delta, states[r] = layer_update(arith, p_read, syn[r], states[r])
+            pending[cycle + depth - 1] = (r, delta)
+
+        write = pending.pop(cycle, None)
+        if write is not None:
+            r, delta = write
+            before = p[columns[r]]
+            after = arith.clamp(before + delta)
+            p[columns[r]] = after
+            flipped[cycle] = ((before < 0) != (after < 0)).any(axis=(0, 1))
+
+        k = verdicts.get(cycle)
+        if k is None:
+            continue
+        stable = np.ones(len(live), dtype=bool)
+        for t in range(schedule.first_issue[k], cycle + 1):
+            if t in flipped:
+                stable &= ~flipped[t]
+        done = satisfied[k] & stable
+        if k == cap:
+            # check-only sweep: write-backs are disabled, so the posteriors are final
+            converged[live] = done | syndrome_ok(p, columns, syn)
+            done = np.ones(len(live), dtype=bool)
+        else:
+            converged[live[done]] = True
+        iterations[live[done]] = k
+        final[:, live[done]] = p[:, done]
+
+        keep = ~done
+        live, p, syn = live[keep], np.ascontiguousarray(p[:, keep]), syn[:, :, keep]
+        states = [None if st is None else tuple(a[..., keep] for a in st) for st in states]
+        satisfied = {j: v[keep] for j, v in satisfied.items() if j > k}
+        flipped = {t: v[keep] for t, v in flipped.items() if t >= cycle - 16}
+        pending = {t: (r, d[..., keep]) for t, (r, d) in pending.items()}
+
+    final = final.T.reshape(frames, nb, z)
+    confidence, correction = confidence_pass(arith, final, supports)
+    confidence[zero] = arith.full_scale()
+    correction[zero] = 0
+    return Result(converged, iterations, confidence, correction, final)
+
+
+def check_fails(p_read, syndrome):
+    return (np.logical_xor.reduce(p_read < 0, axis=0) ^ syndrome).any(axis=0)
+
+
+def syndrome_ok(p, columns, syn):
+    ok = np.ones(p.shape[1], dtype=bool)
+    for r, index in enumerate(columns):
+        ok &= ~check_fails(p[index], syn[r])
+    return ok
+
+
+def confidence_pass(arith, p, supports):
+    frames = len(p)
+    correction = np.zeros(frames, dtype=np.int64)
+    magnitude = np.abs(p).reshape(frames, -1)
+    hard = (p < 0).reshape(frames, -1)
+    confidence = np.full(frames, arith.full_scale(), dtype=np.int64 if arith.fixed else np.float64)
+    for l, support in enumerate(supports):
+        support = support.reshape(-1).astype(bool)
+        if not support.any():
+            continue
+        bit = np.logical_xor.reduce(hard[:, support], axis=1)
+        correction |= bit.astype(np.int64) << l
+        confidence = np.minimum(confidence, magnitude[:, support].min(axis=1))
+    return confidence, correction

@@ -1,0 +1,515 @@
+"""Transaction-level model of the block: registers, configuration banks and
+commit, syndrome ingest, the decoder core, decisions and statistics."""
+
+import copy
+from dataclasses import dataclass, field
+
+import numpy as np
+
+import decoder
+
+ID_VALUE = 0x494D4201
+OUTCOME_W = 16
+LOGICALS = 16
+HIST_BINS = 16
+COUNTER_MAX = (1 << 32) - 1
+
+REG_ID = 0x000
+REG_CTRL = 0x004
+REG_CMD = 0x008
+REG_STATUS = 0x00C
+REG_IRQ_STATUS = 0x010
+REG_IRQ_ENABLE = 0x014
+REG_COMMIT_ERROR = 0x018
+REG_STAT_BASE = 0x020
+REG_HIST_BASE = 0x040
+REG_GEOMETRY = 0x100
+REG_DECODE = 0x104
+REG_THRESHOLD = 0x108
+REG_DEADLINE = 0x10C
+REG_OUTCOME_MAP = 0x140
+REG_SLOT_BASE = 0x200
+REG_LLR_BASE = 0x1000
+REG_SUPPORT_BASE = 0x2000
+
+CMD_COMMIT = 1
+CMD_FLUSH = 2
+CMD_SNAPSHOT = 4
+CMD_CLEAR = 8
+
+IRQ_COMMIT_DONE = 0
+IRQ_COMMIT_ERROR = 1
+IRQ_FRAME_ERROR = 2
+IRQ_TAG_GAP = 3
+IRQ_TIMEOUT = 4
+
+CERR_GEOMETRY = 0
+CERR_FRAMING = 1
+CERR_SLOT_COL = 2
+CERR_SLOT_DUP = 3
+CERR_SHIFT = 4
+CERR_COL_WEIGHT = 5
+CERR_ITER_CAP = 6
+CERR_DECODE = 7
+
+STATUS_DECODED = 0
+STATUS_FRAME_ERROR = 1
+STATUS_TIMEOUT = 2
+
+STAT_NAMES = ("decisions", "accepts", "converged", "frame_errors", "timeouts", "tag_gaps")
+
+
+@dataclass(frozen=True)
+class Build:
+    z_max: int
+    mb_max: int
+    nb_max: int
+    slots: int
+
+    @property
+    def geometry_mask(self):
+        def bits(value):
+            return (1 << value.bit_length()) - 1
+
+        return {"mb": bits(self.mb_max), "nb": bits(self.nb_max), "z": bits(self.z_max)}
+
+    @property
+    def col_mask(self):
+        return (1 << (self.nb_max - 1).bit_length()) - 1
+
+    @property
+    def shift_mask(self):
+        return (1 << (self.z_max - 1).bit_length()) - 1
+
+
+FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12)
+SMALL = Build(z_max=4, mb_max=3, nb_max=6, slots=4)
+
+
+@dataclass
+class Bank:
+    build: Build
+    mb: int = 0
+    nb: int = 0
+    z: int = 0
+    rounds: int = 0
+    bpr: int = 0
+    norm: int = 12
+    iter_cap: int = 32
+    logicals: int = 0
+    threshold: int = 0
+    check_mask: int = 0
+    deadline: int = 432
+    outcome_map: list = field(default_factory=lambda: [1 << i for i in range(OUTCOME_W)])
+    slots: np.ndarray = None
+    llr: np.ndarray = None
+    support: np.ndarray = None
+
+    def __post_init__(self):
+        rows, width = self.build.mb_max, self.build.slots
+        if self.slots is None:
+            self.slots = np.zeros((rows, width, 3), dtype=np.int64)
+        if self.llr is None:
+            self.llr = np.zeros((self.build.nb_max, self.build.z_max), dtype=np.int64)
+        if self.support is None:
+            self.support = np.zeros((self.build.nb_max, LOGICALS, self.build.z_max), dtype=np.uint8)
+
+    def code_rows(self):
+        rows = []
+        for r in range(self.mb):
+            row = []
+            for valid, col, shift in self.slots[r]:
+                if valid:
+                    row.append((int(col), int(shift)))
+            rows.append(row)
+        return rows
+
+    def priors(self):
+        signed = np.where(self.llr >= 128, self.llr - 256, self.llr)
+        return signed[: self.nb, : self.z]
+
+    def supports(self):
+        return self.support[: self.nb, : self.logicals, : self.z].transpose(1, 0, 2)
+
+    def validate(self):
+        error = 0
+        b = self.build
+        if not (1 <= self.mb <= b.mb_max and 1 <= self.nb <= b.nb_max and 2 <= self.z <= b.z_max):
+            error |= 1 << CERR_GEOMETRY
+        if not (self.rounds >= 1 and self.bpr >= 1 and self.rounds * self.bpr == self.mb):
+            error |= 1 << CERR_FRAMING
+        weight = np.zeros(32, dtype=int)
+        for r in range(min(self.mb, b.mb_max)):
+            cols = []
+            for valid, col, shift in self.slots[r]:
+                if not valid:
+                    continue
+                if col >= self.nb:
+                    error |= 1 << CERR_SLOT_COL
+                if shift >= self.z:
+                    error |= 1 << CERR_SHIFT
+                cols.append(int(col))
+                weight[col] += 1
+            if len(set(cols)) != len(cols):
+                error |= 1 << CERR_SLOT_DUP
+        if weight.max() > 6:
+            error |= 1 << CERR_COL_WEIGHT
+        if not 1 <= self.iter_cap <= 32:
+            error |= 1 << CERR_ITER_CAP
+        if not (1 <= self.norm <= 16 and self.logicals <= 16):
+            error |= 1 << CERR_DECODE
+        return error
+
+
+@dataclass
+class Job:
+    tag: int
+    bank: Bank
+    beats: list = field(default_factory=list)
+    outcome: int = 0
+
+
+def decision_word(tag, accept, converged, status, iterations, confidence, correction, corrected):
+    word = tag & 0xFF
+    word |= (accept & 1) << 8
+    word |= (converged & 1) << 9
+    word |= (status & 3) << 10
+    word |= (iterations & 0x3F) << 12
+    word |= (confidence & 0x7F) << 18
+    word |= (correction & 0xFFFF) << 25
+    word |= (corrected & 0xFFFF) << 41
+    return word
+
+
+def parity16(value):
+    return bin(value & 0xFFFF).count("1") & 1
+
+
+def detector_bits(job):
+    """Window syndrome (mb, z) from the raw beats of a complete job."""
+    bank = job.bank
+    raw = np.array([[(data >> lane) & 1 for lane in range(bank.z)] for data in job.beats], dtype=np.uint8)
+    detectors = raw.copy()
+    for k in range(bank.bpr, len(raw)):
+        detectors[k] ^= raw[k - bank.bpr]
+    return detectors
+
+
+def decode_job(bank, detectors, depth=decoder.PIPE_DEPTH):
+    result = decoder.decode(
+        bank.code_rows(),
+        bank.nb,
+        bank.z,
+        bank.priors(),
+        detectors[None],
+        bank.supports(),
+        bank.norm,
+        bank.iter_cap,
+        depth=depth,
+    )
+    return (
+        bool(result.converged[0]),
+        int(result.iterations[0]),
+        int(result.confidence[0]),
+        int(result.correction[0]),
+    )
+
+
+def decide(bank, tag, outcome, detectors, depth=decoder.PIPE_DEPTH):
+    converged, iterations, confidence, correction = decode_job(bank, detectors, depth)
+    corrected = 0
+    for i in range(OUTCOME_W):
+        bit = ((outcome >> i) & 1) ^ parity16(bank.outcome_map[i] & correction)
+        corrected |= bit << i
+    accept = converged and (corrected & bank.check_mask) == 0 and confidence >= bank.threshold
+    word = decision_word(tag, int(accept), int(converged), STATUS_DECODED, iterations, confidence, correction, corrected)
+    eligible = converged and (corrected & bank.check_mask) == 0
+    return word, eligible, confidence
+
+
+IDLE, OPEN, DISCARD = "IDLE", "OPEN", "DISCARD"
+
+
+class Block:
+    def __init__(self, build=FULL, depth=decoder.PIPE_DEPTH):
+        self.build = build
+        self.depth = depth
+        self.banks = [Bank(build), Bank(build)]
+        self.active = 0
+        self.configured = False
+        self.busy = False
+        self.old_bank = None
+        self.commit_error = 0
+        self.enable = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.live = dict.fromkeys(STAT_NAMES, 0)
+        self.live_hist = [0] * HIST_BINS
+        self.snap = dict.fromkeys(STAT_NAMES, 0)
+        self.snap_hist = [0] * HIST_BINS
+        self.state = IDLE
+        self.job = None
+        self.last_tag = None
+        self.decisions = []
+        self.settled = True
+
+    # configuration bank access
+
+    @property
+    def shadow(self):
+        return self.banks[1 - self.active]
+
+    def write_config(self, addr, data):
+        bank, b = self.shadow, self.build
+        if addr == REG_GEOMETRY:
+            bank.mb = data & b.geometry_mask["mb"]
+            bank.nb = (data >> 4) & b.geometry_mask["nb"]
+            bank.z = (data >> 9) & b.geometry_mask["z"]
+            bank.rounds = (data >> 16) & b.geometry_mask["mb"]
+            bank.bpr = (data >> 20) & b.geometry_mask["mb"]
+        elif addr == REG_DECODE:
+            bank.norm = data & 0x1F
+            bank.iter_cap = (data >> 8) & 0x3F
+            bank.logicals = (data >> 16) & 0x1F
+        elif addr == REG_THRESHOLD:
+            bank.threshold = data & 0x7F
+            bank.check_mask = (data >> 16) & 0xFFFF
+        elif addr == REG_DEADLINE:
+            bank.deadline = data & 0xFFF
+        elif REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
+            bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4] = data & 0xFFFF
+        elif REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
+            row, slot = divmod((addr - REG_SLOT_BASE) // 4, 16)
+            if slot < b.slots:
+                bank.slots[row, slot] = ((data >> 16) & 1, (data >> 8) & b.col_mask, data & b.shift_mask)
+        elif REG_LLR_BASE <= addr < REG_LLR_BASE + 64 * b.nb_max:
+            col, lane = divmod(addr - REG_LLR_BASE, 64)
+            for byte in range(4):
+                if lane + byte < b.z_max:
+                    bank.llr[col, lane + byte] = (data >> (8 * byte)) & 0xFF
+        elif REG_SUPPORT_BASE <= addr < REG_SUPPORT_BASE + 128 * b.nb_max:
+            col, rest = divmod(addr - REG_SUPPORT_BASE, 128)
+            logical, half = divmod(rest // 4, 2)
+            for bit in range(32):
+                lane = 32 * half + bit
+                if lane < b.z_max:
+                    bank.support[col, logical, lane] = (data >> bit) & 1
+
+    def read_config(self, addr):
+        bank, b = self.shadow, self.build
+        if addr == REG_GEOMETRY:
+            return bank.mb | bank.nb << 4 | bank.z << 9 | bank.rounds << 16 | bank.bpr << 20
+        if addr == REG_DECODE:
+            return bank.norm | bank.iter_cap << 8 | bank.logicals << 16
+        if addr == REG_THRESHOLD:
+            return bank.threshold | bank.check_mask << 16
+        if addr == REG_DEADLINE:
+            return bank.deadline
+        if REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
+            return bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4]
+        if REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
+            row, slot = divmod((addr - REG_SLOT_BASE) // 4, 16)
+            if slot >= b.slots:
+                return 0
+            valid, col, shift = (int(v) for v in bank.slots[row, slot])
+            return shift | col << 8 | valid << 16
+        if REG_LLR_BASE <= addr < REG_LLR_BASE + 64 * b.nb_max:
+            col, lane = divmod(addr - REG_LLR_BASE, 64)
+            return sum(int(bank.llr[col, lane + i]) << (8 * i) for i in range(4) if lane + i < b.z_max)
+        if REG_SUPPORT_BASE <= addr < REG_SUPPORT_BASE + 128 * b.nb_max:
+            col, rest = divmod(addr - REG_SUPPORT_BASE, 128)
+            logical, half = divmod(rest // 4, 2)
+            lanes = [32 * half + bit for bit in range(32)]
+            return sum(int(bank.support[col, logical, lane]) << bit for bit, lane in enumerate(lanes) if lane < b.z_max)
+        return None
+
+    def is_config(self, addr):
+        return self.read_config(addr) is not None
+
+    # apb
+
+    def apb_write(self, addr, data):
+        """Returns PSLVERR."""
+        if addr == REG_CTRL:
+            self.enable = data & 1
+            return 0
+        if addr == REG_CMD:
+            if data & CMD_COMMIT and self.busy:
+                return 1
+            assert self.settled or not data & CMD_COMMIT, "commit while a copy may still be running"
+            if data & CMD_SNAPSHOT:
+                self.snap = dict(self.live)
+                self.snap_hist = list(self.live_hist)
+            if data & CMD_CLEAR:
+                self.live = dict.fromkeys(STAT_NAMES, 0)
+                self.live_hist = [0] * HIST_BINS
+            if data & CMD_FLUSH:
+                self.flush()
+            if data & CMD_COMMIT:
+                self.commit()
+            return 0
+        if addr == REG_IRQ_STATUS:
+            self.irq_status &= ~data
+            return 0
+        if addr == REG_IRQ_ENABLE:
+            self.irq_enable = data & 0x1F
+            return 0
+        if self.is_config(addr):
+            if self.busy:
+                return 1
+            assert self.settled, "configuration write while a commit may still be copying"
+            self.write_config(addr, data)
+            return 0
+        return 1
+
+    def apb_read(self, addr):
+        """Returns (PRDATA, PSLVERR)."""
+        if addr == REG_ID:
+            return ID_VALUE, 0
+        if addr == REG_CTRL:
+            return self.enable, 0
+        if addr == REG_CMD:
+            return 0, 0
+        if addr == REG_STATUS:
+            value = int(self.configured) | int(self.busy) << 1 | self.active << 2 | int(self.state == OPEN) << 3
+            return value, 0
+        if addr == REG_IRQ_STATUS:
+            return self.irq_status, 0
+        if addr == REG_IRQ_ENABLE:
+            return self.irq_enable, 0
+        if addr == REG_COMMIT_ERROR:
+            return self.commit_error, 0
+        if REG_STAT_BASE <= addr < REG_STAT_BASE + 4 * len(STAT_NAMES):
+            return self.snap[STAT_NAMES[(addr - REG_STAT_BASE) // 4]], 0
+        if REG_HIST_BASE <= addr < REG_HIST_BASE + 4 * HIST_BINS:
+            return self.snap_hist[(addr - REG_HIST_BASE) // 4], 0
+        value = self.read_config(addr)
+        if value is None:
+            return 0, 1
+        return value, 0
+
+    # commit
+
+    def commit(self):
+        self.commit_error = 0
+        error = self.shadow.validate()
+        if error:
+            self.commit_error = error
+            self.irq_status |= 1 << IRQ_COMMIT_ERROR
+            return
+        self.old_bank = self.active
+        self.active = 1 - self.active
+        self.configured = True
+        self.busy = True
+        self.finish_commit()
+
+    def finish_commit(self):
+        if not self.busy:
+            return
+        if self.job is not None and self.job.bank_index == self.old_bank:
+            return
+        self.banks[self.old_bank] = copy.deepcopy(self.banks[self.active])
+        self.busy = False
+        self.irq_status |= 1 << IRQ_COMMIT_DONE
+
+    # ingest
+
+    def flush(self):
+        if self.state == OPEN:
+            self.close(frame_error=True, outcome=0)
+        self.state = IDLE
+
+    def start(self, tag):
+        if self.last_tag is not None and tag != (self.last_tag + 1) & 0xFF:
+            self.live["tag_gaps"] = min(COUNTER_MAX, self.live["tag_gaps"] + 1)
+            self.irq_status |= 1 << IRQ_TAG_GAP
+        self.last_tag = tag
+        self.job = Job(tag=tag, bank=copy.deepcopy(self.banks[self.active]))
+        self.job.bank_index = self.active
+        self.state = OPEN
+
+    def beat(self, tdata, tuser, tlast):
+        """One accepted syndrome beat; returns the decisions it closes."""
+        assert self.configured and self.enable or self.state == OPEN, "the beat would never be accepted"
+        before = len(self.decisions)
+        tag, round_index, outcome = tuser & 0xFF, (tuser >> 8) & 7, (tuser >> 11) & 0xFFFF
+        if self.state == OPEN and round_index == 0 and tag != self.job.tag:
+            self.close(frame_error=True, outcome=0)
+            self.state = IDLE
+        if self.state == OPEN:
+            self.take(tdata, tag, round_index, outcome, tlast)
+        elif self.state == IDLE:
+            if round_index == 0:
+                self.start(tag)
+                self.take(tdata, tag, round_index, outcome, tlast)
+            elif not tlast:
+                self.state = DISCARD
+        else:
+            if round_index == 0 and tag != self.last_tag:
+                self.start(tag)
+                self.take(tdata, tag, round_index, outcome, tlast)
+            elif tlast:
+                self.state = IDLE
+        return self.decisions[before:]
+
+    def take(self, tdata, tag, round_index, outcome, tlast):
+        job = self.job
+        k = len(job.beats)
+        mb, bpr = job.bank.mb, job.bank.bpr
+        if round_index != (k // bpr) % 8 or tag != job.tag:
+            self.close(frame_error=True, outcome=0)
+            self.state = IDLE if tlast else DISCARD
+            return
+        job.beats.append(tdata & ((1 << job.bank.z) - 1))
+        if tlast and k < mb - 1:
+            self.close(frame_error=True, outcome=outcome)
+            self.state = IDLE
+        elif k == mb - 1 and not tlast:
+            self.close(frame_error=True, outcome=0)
+            self.state = DISCARD
+        elif k == mb - 1:
+            self.close(frame_error=False, outcome=outcome)
+            self.state = IDLE
+
+    def close(self, frame_error, outcome):
+        job, self.job = self.job, None
+        if frame_error:
+            self.irq_status |= 1 << IRQ_FRAME_ERROR
+            word = decision_word(job.tag, 0, 0, STATUS_FRAME_ERROR, 0, 0, 0, outcome)
+            self.emit(word, False, 0)
+        else:
+            job.outcome = outcome
+            word, eligible, confidence = decide(job.bank, job.tag, outcome, detector_bits(job), self.depth)
+            self.emit(word, eligible, confidence)
+        if self.busy:
+            self.finish_commit()
+            if not self.busy:
+                self.settled = False
+
+    def emit(self, word, eligible, confidence):
+        self.decisions.append(word)
+        status = (word >> 10) & 3
+
+        def count(name, condition=True):
+            if condition:
+                self.live[name] = min(COUNTER_MAX, self.live[name] + 1)
+
+        count("decisions")
+        count("accepts", (word >> 8) & 1)
+        count("converged", (word >> 9) & 1)
+        count("frame_errors", status == STATUS_FRAME_ERROR)
+        count("timeouts", status == STATUS_TIMEOUT)
+        if status == STATUS_DECODED and eligible:
+            self.live_hist[confidence >> 3] = min(COUNTER_MAX, self.live_hist[confidence >> 3] + 1)
+
+
+def raw_beats(detectors, bpr):
+    """Inverse of the detector XOR: the raw round bits that produce detectors."""
+    raw = np.array(detectors, dtype=np.uint8).copy()
+    for k in range(bpr, len(raw)):
+        raw[k] ^= raw[k - bpr]
+    return raw
+
+
+def pack_lanes(bits):
+    return sum(int(b) << i for i, b in enumerate(bits))
