@@ -1,0 +1,196 @@
+module imb_code_store_sva
+  import imb_pkg::*;
+#(
+    parameter int unsigned JOB_COUNT_W = $clog2(WINDOWS + 1) + 1
+) (
+    // the checker takes whole structs and looks at a few fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                                                clk_i,
+    input logic                                                rst_ni,
+    input cfg_req_t                                            regfile_store_cfg_req_i,
+    input cfg_rsp_t                                            store_regfile_cfg_rsp_o,
+    input logic                                                regfile_store_commit_i,
+    input store_status_t                                       store_regfile_status_o,
+    input bank_cfg_array_t                                     store_cfg_o,
+    input logic                                                store_active_bank_o,
+    input logic                                                store_configured_o,
+    input bank_event_t                                         ingest_store_bind_i,
+    input bank_event_t                                         decision_store_release_i,
+    input table_req_t                                          core_store_llr_req_i,
+    input table_req_t                                          conf_store_support_req_i,
+    input logic            [       BANKS-1:0][JOB_COUNT_W-1:0] job_count_q,
+    input logic                                                commit_start,
+    input logic                                                flop_copy,
+    input logic                                                llr_copy_busy,
+    input logic                                                support_copy_busy,
+    input logic                                                llr_ram_req,
+    input logic                                                llr_ram_we,
+    input logic            [TABLE_ADDR_W-1:0]                  llr_ram_addr,
+    input logic                                                support_ram_req,
+    input logic                                                support_ram_we,
+    input logic            [TABLE_ADDR_W-1:0]                  support_ram_addr
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  logic             busy;
+  logic             llr_write_bank;
+  logic             support_write_bank;
+  logic [BANKS-1:0] bound;
+  logic [BANKS-1:0] in_flight;
+  logic             switch_allowed_q;
+  logic             active_bank_q;
+
+  assign busy = store_regfile_status_o.busy;
+  assign llr_write_bank = llr_ram_addr[TABLE_ADDR_W-1];
+  assign support_write_bank = support_ram_addr[TABLE_ADDR_W-1];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    assign bound[bank] = ingest_store_bind_i.valid && (ingest_store_bind_i.bank == BANK_W'(bank));
+    assign in_flight[bank] = (job_count_q[bank] != '0) || bound[bank];
+
+    // banks in use are frozen
+    a_cfg_frozen_in_flight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight[bank] |=> $stable(
+        store_cfg_o[bank]
+    ));
+
+    a_cfg_frozen_active :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (store_active_bank_o == BANK_W'(bank)) |=> $stable(
+        store_cfg_o[bank]
+    ));
+
+    a_job_count_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_count_q[bank] <= JOB_COUNT_W'(WINDOWS));
+  end
+
+  // table rows of a bank in use
+  a_llr_write_idle_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (llr_ram_req && llr_ram_we) |-> !in_flight[llr_write_bank]
+                                    && (llr_write_bank != store_active_bank_o));
+
+  a_support_write_idle_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (support_ram_req && support_ram_we) |-> !in_flight[support_write_bank]
+                                            && (support_write_bank != store_active_bank_o));
+
+  a_llr_write_busy_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (llr_ram_req && llr_ram_we && busy) |-> llr_copy_busy);
+
+  a_support_write_busy_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (support_ram_req && support_ram_we && busy) |-> support_copy_busy);
+
+  // busy covers drain and copy
+  a_idle_shadow_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !busy |-> (job_count_q[!store_active_bank_o] == '0));
+
+  a_idle_no_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !busy |-> !llr_copy_busy && !support_copy_busy);
+
+  a_busy_ends_with_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      busy
+  ) |-> store_regfile_status_o.commit_done || store_regfile_status_o.commit_error);
+
+  a_pulses_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (store_regfile_status_o.commit_done || store_regfile_status_o.commit_error) |-> !busy);
+
+  a_done_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_regfile_status_o.commit_done |=> !store_regfile_status_o.commit_done);
+
+  a_error_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_regfile_status_o.commit_error |=> !store_regfile_status_o.commit_error);
+
+  a_busy_cfg_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy && !flop_copy) |=> $stable(
+      store_cfg_o
+  ));
+
+  // second commit while busy
+  a_commit_refused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (busy && regfile_store_commit_i) |-> !commit_start);
+
+  a_commit_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_start |=> busy);
+
+  // Checker flops reset synchronously, as the assertions sample rst_ni on the clock.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      active_bank_q <= 1'b0;
+    end else begin
+      active_bank_q <= store_active_bank_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      switch_allowed_q <= 1'b0;
+    end else if (commit_start) begin
+      switch_allowed_q <= 1'b1;
+    end else if (store_active_bank_o != active_bank_q) begin
+      switch_allowed_q <= 1'b0;
+    end
+  end
+
+  a_one_switch_per_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (store_active_bank_o != active_bank_q) |-> switch_allowed_q && busy && store_configured_o);
+
+  a_configured_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_configured_o |=> store_configured_o);
+
+  // datapath reads always win
+  a_llr_read_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_store_llr_req_i.valid |-> llr_ram_req && !llr_ram_we
+        && (llr_ram_addr == {core_store_llr_req_i.bank, TABLE_ROW_W'(core_store_llr_req_i.col)}));
+
+  a_support_read_served :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_store_support_req_i.valid |-> support_ram_req && !support_ram_we
+        && (support_ram_addr
+            == {conf_store_support_req_i.bank, TABLE_ROW_W'(conf_store_support_req_i.col)}));
+
+  // configuration access handshake
+  a_rsp_needs_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_regfile_cfg_rsp_o.done |-> regfile_store_cfg_req_i.valid);
+
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (regfile_store_cfg_req_i.valid && !store_regfile_cfg_rsp_o.done)
+        |=> regfile_store_cfg_req_i.valid && $stable(
+      regfile_store_cfg_req_i
+  ));
+
+  a_rsp_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_regfile_cfg_rsp_o.done |=> !store_regfile_cfg_rsp_o.done);
+
+  a_busy_write_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (regfile_store_cfg_req_i.valid && regfile_store_cfg_req_i.write && busy
+        && store_regfile_cfg_rsp_o.done) |-> store_regfile_cfg_rsp_o.error);
+
+  // job accounting
+  a_bind_active_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_store_bind_i.valid |-> (ingest_store_bind_i.bank == store_active_bank_o)
+                                  && store_configured_o);
+
+  a_release_bound_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_store_release_i.valid |-> (job_count_q[decision_store_release_i.bank] != '0));
+
+endmodule

@@ -1,0 +1,643 @@
+module imb_code_store
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // configuration access and commit
+    input  cfg_req_t      regfile_store_cfg_req_i,
+    output cfg_rsp_t      store_regfile_cfg_rsp_o,
+    input  logic          regfile_store_commit_i,
+    output store_status_t store_regfile_status_o,
+
+    // banks
+    output bank_cfg_array_t                           store_cfg_o,
+    output logic                                      store_active_bank_o,
+    output logic                                      store_configured_o,
+    output logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles_o,
+
+    // jobs in flight per bank
+    input bank_event_t ingest_store_bind_i,
+    input bank_event_t decision_store_release_i,
+
+    // table reads
+    input  table_req_t                     core_store_llr_req_i,
+    output logic       [    LLR_ROW_W-1:0] store_core_llr_rdata_o,
+    input  table_req_t                     conf_store_support_req_i,
+    output logic       [SUPPORT_ROW_W-1:0] store_conf_support_rdata_o
+);
+
+  localparam int unsigned JOB_COUNT_W = $clog2(WINDOWS + 1) + 1;
+  localparam int unsigned LLR_LANES_PER_WORD = APB_DATA_W / LLR_W;
+  localparam int unsigned LLR_WORDS = (Z_MAX + LLR_LANES_PER_WORD - 1) / LLR_LANES_PER_WORD;
+  localparam int unsigned SUPPORT_HALVES = (Z_MAX + APB_DATA_W - 1) / APB_DATA_W;
+  localparam int unsigned OUTCOME_ROW_W = 4;
+  localparam int unsigned SLOT_ROW_W = 3;
+  localparam int unsigned SLOT_INDEX_W = 4;
+  localparam int unsigned TABLE_COL_W = 6;
+  localparam int unsigned LLR_WORD_W = 4;
+  localparam int unsigned LOGICAL_W = 4;
+  localparam int unsigned JOB_TERM_W = ITER_W + MB_W + 1;
+
+  // register images
+  typedef struct packed {
+    logic [7:0] reserved;
+    logic [3:0] beats_per_round;
+    logic [3:0] rounds;
+    logic [6:0] z;
+    logic [4:0] nb;
+    logic [3:0] mb;
+  } geometry_reg_t;
+
+  typedef struct packed {
+    logic [10:0] reserved_high;
+    logic [4:0]  logicals;
+    logic [1:0]  reserved_mid;
+    logic [5:0]  iter_cap;
+    logic [2:0]  reserved_low;
+    logic [4:0]  norm;
+  } decode_reg_t;
+
+  typedef struct packed {
+    logic [15:0] check_mask;
+    logic [8:0]  reserved;
+    logic [6:0]  threshold;
+  } threshold_reg_t;
+
+  typedef struct packed {
+    logic [19:0] reserved;
+    logic [11:0] deadline;
+  } deadline_reg_t;
+
+  typedef struct packed {
+    logic [15:0] reserved;
+    logic [15:0] flips;
+  } outcome_reg_t;
+
+  typedef struct packed {
+    logic [14:0] reserved_high;
+    logic        valid;
+    logic [2:0]  reserved_mid;
+    logic [4:0]  col;
+    logic [1:0]  reserved_low;
+    logic [5:0]  shift;
+  } slot_reg_t;
+
+  typedef union packed {
+    geometry_reg_t  geometry;
+    decode_reg_t    decode;
+    threshold_reg_t threshold;
+    deadline_reg_t  deadline;
+    outcome_reg_t   outcome;
+    slot_reg_t      slot;
+  } cfg_reg_t;
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_CHECK,
+    COMMIT_DRAIN,
+    COMMIT_COPY
+  } commit_state_e;
+
+  function automatic bank_cfg_t bank_reset_value();
+    bank_cfg_t cfg;
+    cfg = '0;
+    cfg.norm = NORM_RESET;
+    cfg.iter_cap = ITER_CAP_RESET;
+    cfg.deadline = DEADLINE_RESET;
+    for (int row = 0; row < OUTCOME_W; row++) begin
+      cfg.outcome_map[row] = OUTCOME_W'(1) << row;
+    end
+    return cfg;
+  endfunction
+
+  function automatic logic [CYCLES_W-1:0] job_cycles(logic [MB_W-1:0] mb, logic [NB_W-1:0] nb,
+                                                     logic [ITER_W-1:0] iter_cap);
+    logic [        MB_W:0] issue_cycles;
+    logic [JOB_TERM_W-1:0] iterations;
+    issue_cycles = (int'(mb) > int'(PIPE_DEPTH)) ? {1'b0, mb} : (MB_W + 1)'(PIPE_DEPTH);
+    iterations   = (JOB_TERM_W'(iter_cap) + JOB_TERM_W'(1)) * JOB_TERM_W'(issue_cycles);
+    return CYCLES_W'(JOB_FIXED_CYCLES + 3 * PIPE_DEPTH) + CYCLES_W'({nb, 1'b0})
+           + CYCLES_W'(iterations);
+  endfunction
+
+  localparam bank_cfg_t BANK_CFG_RESET = bank_reset_value();
+  localparam logic [CYCLES_W-1:0] JOB_CYCLES_RESET = job_cycles(
+      BANK_CFG_RESET.geometry.mb, BANK_CFG_RESET.geometry.nb, BANK_CFG_RESET.iter_cap
+  );
+
+  // banks and commit state
+  bank_cfg_array_t                                      cfg_q;
+  logic            [        BANKS-1:0][   CYCLES_W-1:0] job_cycles_q;
+  logic            [        BANKS-1:0][JOB_COUNT_W-1:0] job_count_q;
+  commit_state_e                                        commit_state_q;
+  logic                                                 active_bank_q;
+  logic                                                 configured_q;
+  logic                                                 commit_done_q;
+  logic                                                 commit_error_q;
+  logic            [              7:0]                  error_code_q;
+  logic                                                 table_done_q;
+
+  logic                                                 shadow_bank;
+  bank_cfg_t                                            shadow_cfg;
+  bank_cfg_t                                            shadow_cfg_written;
+  logic                                                 commit_busy;
+  logic                                                 commit_start;
+  logic                                                 check_done;
+  logic            [              7:0]                  check_error;
+  logic                                                 commit_switch;
+  logic                                                 drain_done;
+  logic                                                 flop_copy;
+  logic                                                 copy_done;
+  logic            [        BANKS-1:0]                  bank_write_en;
+  logic            [        BANKS-1:0]                  bank_bind;
+  logic            [        BANKS-1:0]                  bank_release;
+  bank_cfg_t                                            bank_write_cfg;
+
+  // register decode
+  cfg_req_t                                             req;
+  logic            [   APB_ADDR_W-1:0]                  req_addr;
+  logic            [OUTCOME_ROW_W-1:0]                  outcome_row;
+  logic            [   SLOT_ROW_W-1:0]                  slot_row;
+  logic            [ SLOT_INDEX_W-1:0]                  slot_index;
+  logic            [  TABLE_COL_W-1:0]                  llr_col;
+  logic            [   LLR_WORD_W-1:0]                  llr_word;
+  logic            [  TABLE_COL_W-1:0]                  support_col;
+  logic            [    LOGICAL_W-1:0]                  support_logical;
+  logic                                                 support_half;
+  logic                                                 is_geometry;
+  logic                                                 is_decode;
+  logic                                                 is_threshold;
+  logic                                                 is_deadline;
+  logic                                                 is_outcome;
+  logic                                                 is_slot;
+  slot_t                                                slot_selected;
+  logic                                                 is_llr;
+  logic                                                 is_support;
+  logic                                                 is_flop;
+  logic                                                 is_table;
+  logic                                                 is_mapped;
+  logic                                                 write_refused;
+  logic                                                 flop_write;
+  logic            [   APB_DATA_W-1:0]                  byte_mask;
+  logic            [   APB_DATA_W-1:0]                  cfg_image;
+  logic            [   APB_DATA_W-1:0]                  cfg_merged;
+  logic            [   APB_DATA_W-1:0]                  table_word;
+  logic                                                 immediate_done;
+
+  // tables
+  logic                                                 table_access;
+  logic            [ TABLE_ADDR_W-1:0]                  llr_access_addr;
+  logic            [ TABLE_ADDR_W-1:0]                  support_access_addr;
+  logic            [    LLR_ROW_W-1:0]                  llr_access_wdata;
+  logic            [    LLR_ROW_W-1:0]                  llr_access_wmask;
+  logic            [SUPPORT_ROW_W-1:0]                  support_access_wdata;
+  logic            [SUPPORT_ROW_W-1:0]                  support_access_wmask;
+  logic                                                 llr_grant;
+  logic                                                 support_grant;
+  logic                                                 llr_copy_busy;
+  logic                                                 support_copy_busy;
+  logic                                                 llr_ram_req;
+  logic                                                 llr_ram_we;
+  logic            [ TABLE_ADDR_W-1:0]                  llr_ram_addr;
+  logic            [    LLR_ROW_W-1:0]                  llr_ram_wdata;
+  logic            [    LLR_ROW_W-1:0]                  llr_ram_wmask;
+  logic            [    LLR_ROW_W-1:0]                  llr_ram_rdata;
+  logic                                                 support_ram_req;
+  logic                                                 support_ram_we;
+  logic            [ TABLE_ADDR_W-1:0]                  support_ram_addr;
+  logic            [SUPPORT_ROW_W-1:0]                  support_ram_wdata;
+  logic            [SUPPORT_ROW_W-1:0]                  support_ram_wmask;
+  logic            [SUPPORT_ROW_W-1:0]                  support_ram_rdata;
+  logic            [        Z_MAX-1:0]                  support_lanes;
+
+  assign shadow_bank = !active_bank_q;
+  assign shadow_cfg = cfg_q[shadow_bank];
+  assign commit_busy = (commit_state_q != COMMIT_IDLE);
+
+  // address fields
+  assign req = regfile_store_cfg_req_i;
+  assign req_addr = {req.addr[APB_ADDR_W-1:2], 2'b00};
+  assign outcome_row = req_addr[5:2];
+  assign slot_row = req_addr[8:6];
+  assign slot_index = req_addr[5:2];
+  assign llr_col = req_addr[11:6];
+  assign llr_word = req_addr[5:2];
+  assign support_col = req_addr[12:7];
+  assign support_logical = req_addr[6:3];
+  assign support_half = req_addr[2];
+
+  assign is_geometry = (req_addr == REG_CFG_GEOMETRY);
+  assign is_decode = (req_addr == REG_CFG_DECODE);
+  assign is_threshold = (req_addr == REG_CFG_THRESHOLD);
+  assign is_deadline = (req_addr == REG_CFG_DEADLINE);
+  assign is_outcome = (req_addr[APB_ADDR_W-1:6] == REG_CFG_OUTCOME_MAP[APB_ADDR_W-1:6]);
+  assign is_slot = (req_addr[APB_ADDR_W-1:9] == REG_CFG_SLOT_BASE[APB_ADDR_W-1:9])
+                   && (int'(slot_row) < int'(MB_MAX));
+  assign is_llr = (req_addr[APB_ADDR_W-1:12] == REG_CFG_LLR_BASE[APB_ADDR_W-1:12])
+                  && (int'(llr_col) < int'(NB_MAX)) && (int'(llr_word) < int'(LLR_WORDS));
+  assign is_support = (req_addr[APB_ADDR_W-1:13] == REG_CFG_SUPPORT_BASE[APB_ADDR_W-1:13])
+                      && (int'(support_col) < int'(NB_MAX))
+                      && (int'(support_half) < int'(SUPPORT_HALVES));
+  assign is_flop = is_geometry || is_decode || is_threshold || is_deadline || is_outcome || is_slot;
+  assign is_table = is_llr || is_support;
+  assign is_mapped = (req.addr[1:0] == 2'b00) && (is_flop || is_table);
+
+  // Every configuration write while a commit is busy is refused, even one that would be ignored.
+  assign write_refused = req.write && commit_busy;
+
+  always_comb begin
+    for (int index = 0; index < APB_DATA_W / 8; index++) begin
+      byte_mask[8*index+:8] = {8{req.strb[index]}};
+    end
+  end
+
+  // Slots are picked by comparing indices because slots 12 to 15 and rows past MB_MAX have no flops.
+  always_comb begin
+    slot_selected = '0;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if ((int'(slot_row) == row) && (int'(slot_index) == slot)) begin
+          slot_selected = shadow_cfg.rows[row][slot];
+        end
+      end
+    end
+  end
+
+  // read image of the shadow bank
+  always_comb begin
+    geometry_reg_t  geometry_reg;
+    decode_reg_t    decode_reg;
+    threshold_reg_t threshold_reg;
+    deadline_reg_t  deadline_reg;
+    outcome_reg_t   outcome_reg;
+    slot_reg_t      slot_reg;
+
+    geometry_reg = '0;
+    geometry_reg.mb = 4'(shadow_cfg.geometry.mb);
+    geometry_reg.nb = 5'(shadow_cfg.geometry.nb);
+    geometry_reg.z = 7'(shadow_cfg.geometry.z);
+    geometry_reg.rounds = 4'(shadow_cfg.geometry.rounds);
+    geometry_reg.beats_per_round = 4'(shadow_cfg.geometry.beats_per_round);
+
+    decode_reg = '0;
+    decode_reg.norm = 5'(shadow_cfg.norm);
+    decode_reg.iter_cap = 6'(shadow_cfg.iter_cap);
+    decode_reg.logicals = 5'(shadow_cfg.logicals);
+
+    threshold_reg = '0;
+    threshold_reg.threshold = 7'(shadow_cfg.threshold);
+    threshold_reg.check_mask = 16'(shadow_cfg.check_mask);
+
+    deadline_reg = '0;
+    deadline_reg.deadline = 12'(shadow_cfg.deadline);
+
+    outcome_reg = '0;
+    outcome_reg.flips = 16'(shadow_cfg.outcome_map[outcome_row]);
+
+    slot_reg = '0;
+    slot_reg.shift = 6'(slot_selected.shift);
+    slot_reg.col = 5'(slot_selected.col);
+    slot_reg.valid = slot_selected.valid;
+
+    cfg_image = '0;
+    if (is_geometry) begin
+      cfg_image = geometry_reg;
+    end else if (is_decode) begin
+      cfg_image = decode_reg;
+    end else if (is_threshold) begin
+      cfg_image = threshold_reg;
+    end else if (is_deadline) begin
+      cfg_image = deadline_reg;
+    end else if (is_outcome) begin
+      cfg_image = outcome_reg;
+    end else if (is_slot) begin
+      cfg_image = slot_reg;
+    end
+  end
+
+  // field write into the shadow bank
+  assign cfg_merged = (cfg_image & ~byte_mask) | (req.wdata & byte_mask);
+
+  always_comb begin
+    cfg_reg_t merged;
+    merged = cfg_merged;
+
+    shadow_cfg_written = shadow_cfg;
+    if (is_geometry) begin
+      shadow_cfg_written.geometry.mb = MB_W'(merged.geometry.mb);
+      shadow_cfg_written.geometry.nb = NB_W'(merged.geometry.nb);
+      shadow_cfg_written.geometry.z = Z_W'(merged.geometry.z);
+      shadow_cfg_written.geometry.rounds = MB_W'(merged.geometry.rounds);
+      shadow_cfg_written.geometry.beats_per_round = MB_W'(merged.geometry.beats_per_round);
+    end
+    if (is_decode) begin
+      shadow_cfg_written.norm = NORM_W'(merged.decode.norm);
+      shadow_cfg_written.iter_cap = ITER_W'(merged.decode.iter_cap);
+      shadow_cfg_written.logicals = LOGICAL_CNT_W'(merged.decode.logicals);
+    end
+    if (is_threshold) begin
+      shadow_cfg_written.threshold  = CONF_W'(merged.threshold.threshold);
+      shadow_cfg_written.check_mask = OUTCOME_W'(merged.threshold.check_mask);
+    end
+    if (is_deadline) begin
+      shadow_cfg_written.deadline = CYCLES_W'(merged.deadline.deadline);
+    end
+    if (is_outcome) begin
+      shadow_cfg_written.outcome_map[outcome_row] = OUTCOME_W'(merged.outcome.flips);
+    end
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (is_slot && (int'(slot_row) == row) && (int'(slot_index) == slot)) begin
+          shadow_cfg_written.rows[row][slot].shift = SHIFT_W'(merged.slot.shift);
+          shadow_cfg_written.rows[row][slot].col   = COL_W'(merged.slot.col);
+          shadow_cfg_written.rows[row][slot].valid = merged.slot.valid;
+        end
+      end
+    end
+  end
+
+  assign flop_write = req.valid && is_mapped && is_flop && req.write && !commit_busy;
+
+  // bank flops
+  assign bank_write_cfg = flop_copy ? cfg_q[active_bank_q] : shadow_cfg_written;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    assign bank_write_en[bank] = (BANK_W'(bank) == shadow_bank) && (flop_copy || flop_write);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cfg_q[bank] <= BANK_CFG_RESET;
+      end else if (bank_write_en[bank]) begin
+        cfg_q[bank] <= bank_write_cfg;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_cycles_q[bank] <= JOB_CYCLES_RESET;
+      end else if (bank_write_en[bank]) begin
+        job_cycles_q[bank] <= job_cycles(bank_write_cfg.geometry.mb, bank_write_cfg.geometry.nb,
+                                         bank_write_cfg.iter_cap);
+      end
+    end
+
+    assign bank_bind[bank] = ingest_store_bind_i.valid
+                             && (ingest_store_bind_i.bank == BANK_W'(bank));
+    assign bank_release[bank] = decision_store_release_i.valid
+                                && (decision_store_release_i.bank == BANK_W'(bank));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        job_count_q[bank] <= '0;
+      end else if (bank_bind[bank] != bank_release[bank]) begin
+        job_count_q[bank] <= bank_bind[bank] ? job_count_q[bank] + JOB_COUNT_W'(1)
+                                             : job_count_q[bank] - JOB_COUNT_W'(1);
+      end
+    end
+  end
+
+  // commit sequence
+  assign commit_start = regfile_store_commit_i && !commit_busy;
+  assign commit_switch = (commit_state_q == COMMIT_CHECK) && check_done && (check_error == '0);
+  assign drain_done = (commit_state_q == COMMIT_DRAIN) && (job_count_q[shadow_bank] == '0);
+  assign flop_copy = drain_done;
+  assign copy_done = (commit_state_q == COMMIT_COPY) && !llr_copy_busy && !support_copy_busy;
+
+  imb_commit_check u_commit_check (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .store_check_start_i   (commit_start),
+      .store_check_geometry_i(shadow_cfg.geometry),
+      .store_check_rows_i    (shadow_cfg.rows),
+      .store_check_norm_i    (shadow_cfg.norm),
+      .store_check_iter_cap_i(shadow_cfg.iter_cap),
+      .store_check_logicals_i(shadow_cfg.logicals),
+      .check_store_done_o    (check_done),
+      .check_store_error_o   (check_error)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_state_q <= COMMIT_IDLE;
+    end else begin
+      unique case (commit_state_q)
+        COMMIT_IDLE: begin
+          if (commit_start) begin
+            commit_state_q <= COMMIT_CHECK;
+          end
+        end
+        COMMIT_CHECK: begin
+          if (check_done) begin
+            commit_state_q <= commit_switch ? COMMIT_DRAIN : COMMIT_IDLE;
+          end
+        end
+        COMMIT_DRAIN: begin
+          if (drain_done) begin
+            commit_state_q <= COMMIT_COPY;
+          end
+        end
+        COMMIT_COPY: begin
+          if (copy_done) begin
+            commit_state_q <= COMMIT_IDLE;
+          end
+        end
+        default: begin
+          commit_state_q <= COMMIT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_bank_q <= 1'b0;
+      configured_q  <= 1'b0;
+    end else if (commit_switch) begin
+      active_bank_q <= shadow_bank;
+      configured_q  <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_code_q <= '0;
+    end else if (commit_start) begin
+      error_code_q <= '0;
+    end else if ((commit_state_q == COMMIT_CHECK) && check_done) begin
+      error_code_q <= check_error;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_done_q  <= 1'b0;
+      commit_error_q <= 1'b0;
+    end else begin
+      commit_done_q  <= copy_done;
+      commit_error_q <= (commit_state_q == COMMIT_CHECK) && check_done && !commit_switch;
+    end
+  end
+
+  // table access words
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      llr_access_wdata[LLR_W*lane+:LLR_W] = req.wdata[LLR_W*(lane%LLR_LANES_PER_WORD)+:LLR_W];
+      llr_access_wmask[LLR_W*lane+:LLR_W] =
+          {LLR_W{(int'(llr_word) == lane / LLR_LANES_PER_WORD)
+                 && req.strb[lane%LLR_LANES_PER_WORD]}};
+    end
+  end
+
+  always_comb begin
+    for (int logical = 0; logical < LOGICALS; logical++) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        support_access_wdata[logical*Z_MAX+lane] = req.wdata[lane%APB_DATA_W];
+        support_access_wmask[logical*Z_MAX+lane] = (int'(support_logical) == logical)
+            && (int'(support_half) == lane / APB_DATA_W) && req.strb[(lane%APB_DATA_W)/8];
+      end
+    end
+  end
+
+  assign llr_access_addr = {shadow_bank, TABLE_ROW_W'(llr_col)};
+  assign support_access_addr = {shadow_bank, TABLE_ROW_W'(support_col)};
+  assign table_access = req.valid && is_mapped && is_table && !write_refused && !table_done_q;
+
+  imb_store_table #(
+      .WIDTH(LLR_ROW_W)
+  ) u_llr_table (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .datapath_table_req_i    (core_store_llr_req_i),
+      .store_table_copy_start_i(flop_copy),
+      .store_table_copy_bank_i (active_bank_q),
+      .table_store_copy_busy_o (llr_copy_busy),
+      .store_table_access_i    (table_access && is_llr),
+      .store_table_write_i     (req.write),
+      .store_table_addr_i      (llr_access_addr),
+      .store_table_wdata_i     (llr_access_wdata),
+      .store_table_wmask_i     (llr_access_wmask),
+      .table_store_grant_o     (llr_grant),
+      .table_ram_req_o         (llr_ram_req),
+      .table_ram_we_o          (llr_ram_we),
+      .table_ram_addr_o        (llr_ram_addr),
+      .table_ram_wdata_o       (llr_ram_wdata),
+      .table_ram_wmask_o       (llr_ram_wmask),
+      .ram_table_rdata_i       (llr_ram_rdata)
+  );
+
+  imb_ram_1p #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH(LLR_ROW_W)
+  ) u_llr_ram (
+      .clk_i  (clk_i),
+      .req_i  (llr_ram_req),
+      .we_i   (llr_ram_we),
+      .addr_i (llr_ram_addr),
+      .wdata_i(llr_ram_wdata),
+      .wmask_i(llr_ram_wmask),
+      .rdata_o(llr_ram_rdata)
+  );
+
+  imb_store_table #(
+      .WIDTH(SUPPORT_ROW_W)
+  ) u_support_table (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .datapath_table_req_i    (conf_store_support_req_i),
+      .store_table_copy_start_i(flop_copy),
+      .store_table_copy_bank_i (active_bank_q),
+      .table_store_copy_busy_o (support_copy_busy),
+      .store_table_access_i    (table_access && is_support),
+      .store_table_write_i     (req.write),
+      .store_table_addr_i      (support_access_addr),
+      .store_table_wdata_i     (support_access_wdata),
+      .store_table_wmask_i     (support_access_wmask),
+      .table_store_grant_o     (support_grant),
+      .table_ram_req_o         (support_ram_req),
+      .table_ram_we_o          (support_ram_we),
+      .table_ram_addr_o        (support_ram_addr),
+      .table_ram_wdata_o       (support_ram_wdata),
+      .table_ram_wmask_o       (support_ram_wmask),
+      .ram_table_rdata_i       (support_ram_rdata)
+  );
+
+  imb_ram_1p #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH(SUPPORT_ROW_W)
+  ) u_support_ram (
+      .clk_i  (clk_i),
+      .req_i  (support_ram_req),
+      .we_i   (support_ram_we),
+      .addr_i (support_ram_addr),
+      .wdata_i(support_ram_wdata),
+      .wmask_i(support_ram_wmask),
+      .rdata_o(support_ram_rdata)
+  );
+
+  // table access answers in the cycle after its ram cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_done_q <= 1'b0;
+    end else begin
+      table_done_q <= llr_grant || support_grant;
+    end
+  end
+
+  assign support_lanes = support_ram_rdata[int'(support_logical)*Z_MAX+:Z_MAX];
+
+  always_comb begin
+    table_word = '0;
+    if (is_llr) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if (int'(llr_word) == lane / LLR_LANES_PER_WORD) begin
+          table_word[LLR_W*(lane%LLR_LANES_PER_WORD)+:LLR_W] = llr_ram_rdata[LLR_W*lane+:LLR_W];
+        end
+      end
+    end else begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if (int'(support_half) == lane / APB_DATA_W) begin
+          table_word[lane%APB_DATA_W] = support_lanes[lane];
+        end
+      end
+    end
+  end
+
+  // response
+  assign immediate_done = req.valid && !table_done_q && (!is_mapped || !is_table || write_refused);
+
+  always_comb begin
+    store_regfile_cfg_rsp_o = '0;
+    if (immediate_done) begin
+      store_regfile_cfg_rsp_o.done  = 1'b1;
+      store_regfile_cfg_rsp_o.error = !is_mapped || write_refused;
+      if (!req.write && is_mapped && is_flop) begin
+        store_regfile_cfg_rsp_o.rdata = cfg_image;
+      end
+    end else if (table_done_q) begin
+      store_regfile_cfg_rsp_o.done = 1'b1;
+      if (!req.write) begin
+        store_regfile_cfg_rsp_o.rdata = table_word;
+      end
+    end
+  end
+
+  // outputs
+  assign store_cfg_o = cfg_q;
+  assign store_active_bank_o = active_bank_q;
+  assign store_configured_o = configured_q;
+  assign store_job_cycles_o = job_cycles_q;
+  assign store_core_llr_rdata_o = llr_ram_rdata;
+  assign store_conf_support_rdata_o = support_ram_rdata;
+
+  always_comb begin
+    store_regfile_status_o = '0;
+    store_regfile_status_o.configured = configured_q;
+    store_regfile_status_o.busy = commit_busy;
+    store_regfile_status_o.active_bank = active_bank_q;
+    store_regfile_status_o.commit_done = commit_done_q;
+    store_regfile_status_o.commit_error = commit_error_q;
+    store_regfile_status_o.error_code = error_code_q;
+  end
+
+endmodule
