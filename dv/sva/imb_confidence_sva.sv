@@ -1,0 +1,124 @@
+module imb_confidence_sva
+  import imb_pkg::*;
+(
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input conf_start_t                      core_conf_start_i,
+    input conf_result_t                     conf_core_result_o,
+    input logic         [        COL_W-1:0] conf_core_post_col_o,
+    input post_word_t                       core_conf_post_word_i,
+    input table_req_t                       conf_store_support_req_o,
+    input logic         [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i,
+    input logic                             walk_active_q,
+    input logic         [        COL_W-1:0] walk_col_q,
+    input logic         [         NB_W-1:0] walk_nb_q,
+    input logic                             walk_bank_q,
+    input logic         [LOGICAL_CNT_W-1:0] pass_logicals_q
+);
+
+  // a result is due nb plus this many cycles after the start
+  localparam int unsigned PASS_LATENCY = 4;
+  localparam int unsigned AGE_W = NB_W + 3;
+
+  logic                     pass_open_q;
+  logic [        AGE_W-1:0] pass_age_q;
+  logic [        AGE_W-1:0] pass_due_q;
+  logic [LOGICAL_CNT_W-1:0] pass_logicals_seen_q;
+
+  // pass reference timing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_open_q <= 1'b0;
+      pass_age_q <= '0;
+      pass_due_q <= '0;
+      pass_logicals_seen_q <= '0;
+    end else begin
+      if (core_conf_start_i.valid) begin
+        pass_open_q <= 1'b1;
+        pass_age_q <= AGE_W'(1);
+        pass_due_q <= (core_conf_start_i.nb == '0) ? AGE_W'(2)
+                                                  : AGE_W'(core_conf_start_i.nb) + AGE_W'(PASS_LATENCY);
+        pass_logicals_seen_q <= core_conf_start_i.logicals;
+      end else if (pass_open_q) begin
+        pass_open_q <= !conf_core_result_o.valid;
+        pass_age_q  <= pass_age_q + 1'b1;
+      end
+    end
+  end
+
+  // start protocol
+  a_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_conf_start_i.valid |-> !pass_open_q || conf_core_result_o.valid);
+
+  a_start_geometry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_conf_start_i.valid |-> (core_conf_start_i.nb >= NB_W'(1))
+                                && (core_conf_start_i.nb <= NB_W'(NB_MAX))
+                                && (core_conf_start_i.z <= Z_W'(Z_MAX))
+                                && (core_conf_start_i.logicals <= LOGICAL_CNT_W'(LOGICALS)));
+
+  // column walk
+  a_request_in_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_store_support_req_o.valid |-> pass_open_q);
+
+  a_request_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_store_support_req_o.valid
+    |-> (conf_store_support_req_o.col == conf_core_post_col_o)
+        && (NB_W'(conf_store_support_req_o.col) < walk_nb_q)
+        && (conf_store_support_req_o.bank == walk_bank_q));
+
+  a_walk_starts_at_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_conf_start_i.valid && (core_conf_start_i.nb != '0)
+    |=> conf_store_support_req_o.valid && (conf_store_support_req_o.col == '0));
+
+  a_walk_steps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_store_support_req_o.valid && !core_conf_start_i.valid
+    && (NB_W'(conf_store_support_req_o.col) + 1'b1 < walk_nb_q)
+    |=> conf_store_support_req_o.valid
+        && (conf_store_support_req_o.col == $past(
+      conf_store_support_req_o.col
+  ) + 1'b1));
+
+  a_walk_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_store_support_req_o.valid && !core_conf_start_i.valid
+    && (NB_W'(conf_store_support_req_o.col) + 1'b1 == walk_nb_q)
+    |=> !conf_store_support_req_o.valid);
+
+  // result
+  a_result_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid == (pass_open_q && (pass_age_q == pass_due_q)));
+
+  a_result_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid |=> !conf_core_result_o.valid);
+
+  a_result_unloaded_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid
+    |-> ((conf_core_result_o.correction >> pass_logicals_seen_q) == '0));
+
+  a_result_no_logicals :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid && (pass_logicals_seen_q == '0)
+    |-> (conf_core_result_o.confidence == CONF_W'(CONF_FULL)));
+
+  a_logicals_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_open_q |-> (pass_logicals_q == pass_logicals_seen_q));
+
+  c_pass_full_width :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid && (walk_nb_q == NB_W'(NB_MAX)));
+
+  c_pass_confidence_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid && (conf_core_result_o.confidence == '0));
+
+endmodule

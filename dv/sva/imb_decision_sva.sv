@@ -1,0 +1,216 @@
+module imb_decision_sva
+  import imb_pkg::*;
+#(
+    parameter int unsigned FIFO_COUNT_W = $clog2(OUT_FIFO_DEPTH + 1),
+    parameter int unsigned ENTRY_W = $bits(decision_beat_t) + 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input bank_cfg_array_t store_cfg_i,
+    input core_token_t core_decision_token_i,
+    input logic core_decision_token_valid_i,
+    input logic decision_core_token_ready_o,
+    input close_event_t ingest_decision_close_i,
+    input bank_event_t decision_store_release_o,
+    input logic m_axis_tvalid_o,
+    input logic m_axis_tready_i,
+    input logic [AXIS_DATA_W-1:0] m_axis_tdata_o,
+    input logic m_axis_tlast_o,
+    input stats_event_t decision_stats_event_o,
+    input logic fifo_full,
+    input logic [FIFO_COUNT_W-1:0] fifo_count,
+    input logic token_take,
+    input logic [ENTRY_W-1:0] fifo_push_entry,
+    input logic [WINDOWS-1:0] deadline_running_q,
+    input logic [WINDOWS-1:0] deadline_bank_q,
+    input logic [WINDOWS-1:0][CYCLES_W-1:0] deadline_count_q,
+    input logic [WINDOWS-1:0] deadline_expired
+);
+
+  decision_beat_t                             axis_beat;
+  decision_beat_t                             push_beat;
+  logic                                       push_eligible;
+  logic                                       token_decoded;
+  logic                                       axis_take;
+  logic           [WINDOWS-1:0]               window_close;
+  logic           [WINDOWS-1:0]               window_release;
+  logic           [WINDOWS-1:0][CYCLES_W-1:0] window_deadline;
+
+  assign axis_beat = decision_beat_t'(m_axis_tdata_o);
+  assign push_beat = decision_beat_t'(fifo_push_entry[ENTRY_W-2:0]);
+  assign push_eligible = fifo_push_entry[ENTRY_W-1];
+  assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
+  assign axis_take = m_axis_tvalid_o && m_axis_tready_i;
+
+  // token handshake
+  a_token_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_decision_token_valid_i && !decision_core_token_ready_o
+    |=> core_decision_token_valid_i && $stable(
+      core_decision_token_i
+  ));
+
+  a_token_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_core_token_ready_o == !fifo_full);
+
+  a_token_status_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_decision_token_valid_i |-> (core_decision_token_i.status != job_status_e'(2'd3)));
+
+  a_token_iterations_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_decision_token_valid_i |-> (core_decision_token_i.iterations <= ITER_W'(ITER_CAP_MAX)));
+
+  a_release_with_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_store_release_o.valid == token_take);
+
+  a_release_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (decision_store_release_o.bank == core_decision_token_i.bank));
+
+  // one token per closed window
+  a_token_for_open_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> deadline_running_q[core_decision_token_i.window]);
+
+  a_token_bank_matches_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (deadline_bank_q[core_decision_token_i.window] == core_decision_token_i.bank));
+
+  a_close_free_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_decision_close_i.valid
+    |-> !deadline_running_q[ingest_decision_close_i.window]
+        || (token_take && (core_decision_token_i.window == ingest_decision_close_i.window)));
+
+  // deadline levels
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      window_close[window] = ingest_decision_close_i.valid
+                             && (ingest_decision_close_i.window == WIN_W'(window));
+      window_release[window] = token_take && (core_decision_token_i.window == WIN_W'(window));
+      window_deadline[window] = store_cfg_i[deadline_bank_q[window]].deadline;
+    end
+  end
+
+  for (genvar window = 0; window < WINDOWS; window++) begin : g_window
+    a_expired_needs_job :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deadline_expired[window] |-> deadline_running_q[window]);
+
+    a_expired_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deadline_expired[window] && !window_close[window] && !window_release[window]
+      |=> deadline_expired[window]);
+
+    a_close_restarts :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_close[window] |=> deadline_running_q[window] && (deadline_count_q[window] == '0));
+
+    a_release_stops :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      window_release[window] && !window_close[window] |=> !deadline_running_q[window]);
+
+    a_count_held_when_full :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fifo_full && !window_close[window] && !window_release[window] |=> $stable(
+        deadline_count_q[window]
+    ));
+
+    a_count_advances :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deadline_running_q[window] && !fifo_full && !window_close[window] && !window_release[window]
+      && (deadline_count_q[window] != '1)
+      |=> deadline_count_q[window] == $past(
+        deadline_count_q[window]
+    ) + 1'b1);
+
+    // the bank of a running job must keep its deadline
+    a_deadline_stable :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) deadline_running_q[window] && $past(
+        deadline_running_q[window]
+    ) && !$past(
+        window_close[window]
+    ) |-> $stable(
+        window_deadline[window]
+    ));
+
+    c_expired_token :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      window_release[window] && deadline_expired[window]);
+
+    c_expired_while_full :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_full && deadline_expired[window]);
+  end
+
+  // decision stream
+  a_axis_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
+      m_axis_tdata_o
+  ));
+
+  a_axis_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tlast_o);
+
+  a_axis_reserved_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o |-> (axis_beat.reserved == '0) && (axis_beat.status != 2'd3)
+                        && (axis_beat.iterations <= 6'(ITER_CAP_MAX)));
+
+  a_axis_not_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && (axis_beat.status != 2'(STATUS_DECODED))
+    |-> !axis_beat.accept && !axis_beat.converged && (axis_beat.iterations == '0)
+        && (axis_beat.confidence == '0) && (axis_beat.correction == '0));
+
+  a_axis_accept_converged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && axis_beat.accept |-> axis_beat.converged);
+
+  // accept rule at the push
+  a_eligible_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> push_eligible == (token_decoded && core_decision_token_i.converged
+        && ((push_beat.corrected & store_cfg_i[core_decision_token_i.bank].check_mask) == '0)));
+
+  a_accept_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> push_beat.accept == (push_eligible
+        && (core_decision_token_i.confidence >= store_cfg_i[core_decision_token_i.bank].threshold)));
+
+  a_push_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (push_beat.tag == core_decision_token_i.tag)
+                   && (push_beat.status == 2'(core_decision_token_i.status)));
+
+  a_push_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && !axis_take |=> fifo_count == $past(
+      fifo_count
+  ) + 1'b1);
+
+  a_stats_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_stats_event_o.valid == axis_take);
+
+  a_stats_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axis_take |-> (decision_stats_event_o.beat == axis_beat));
+
+  a_stats_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axis_take && decision_stats_event_o.hist_eligible
+    |-> (axis_beat.status == 2'(STATUS_DECODED)) && axis_beat.converged);
+
+  c_accept_at_threshold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && token_decoded && core_decision_token_i.converged
+    && (core_decision_token_i.confidence == store_cfg_i[core_decision_token_i.bank].threshold));
+
+  c_output_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_full && core_decision_token_valid_i);
+
+endmodule

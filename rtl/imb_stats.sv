@@ -1,0 +1,104 @@
+module imb_stats
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input stats_event_t  decision_stats_event_i,
+    // only the tag gap of the ingest event is counted here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ingest_event_t ingest_stats_event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic            regfile_stats_snapshot_i,
+    input  logic            regfile_stats_clear_i,
+    output stats_snapshot_t stats_regfile_snapshot_o
+);
+
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned HIST_SHIFT = CONF_W - $clog2(HIST_BINS);
+
+  typedef enum int unsigned {
+    COUNT_DECISIONS = 0,
+    COUNT_ACCEPTS = 1,
+    COUNT_CONVERGED = 2,
+    COUNT_FRAME_ERRORS = 3,
+    COUNT_TIMEOUTS = 4,
+    COUNT_TAG_GAPS = 5
+  } counter_e;
+
+  typedef logic [COUNTER_W-1:0] counter_t;
+
+  counter_t        [    STAT_COUNTERS-1:0] live_count_q;
+  counter_t        [        HIST_BINS-1:0] live_hist_q;
+  logic            [    STAT_COUNTERS-1:0] count_increment;
+  logic            [        HIST_BINS-1:0] hist_increment;
+  logic            [$clog2(HIST_BINS)-1:0] event_bin;
+  stats_snapshot_t                         snapshot_q;
+
+  // increments of this cycle
+  always_comb begin
+    count_increment = '0;
+    count_increment[COUNT_DECISIONS] = decision_stats_event_i.valid;
+    count_increment[COUNT_ACCEPTS] = decision_stats_event_i.valid
+                                     && decision_stats_event_i.beat.accept;
+    count_increment[COUNT_CONVERGED] = decision_stats_event_i.valid
+                                       && decision_stats_event_i.beat.converged;
+    count_increment[COUNT_FRAME_ERRORS] = decision_stats_event_i.valid
+        && (decision_stats_event_i.beat.status == STATUS_FRAME_ERROR);
+    count_increment[COUNT_TIMEOUTS] = decision_stats_event_i.valid
+        && (decision_stats_event_i.beat.status == STATUS_TIMEOUT);
+    count_increment[COUNT_TAG_GAPS] = ingest_stats_event_i.tag_gap;
+  end
+
+  assign event_bin = decision_stats_event_i.beat.confidence[CONF_W-1:HIST_SHIFT];
+
+  always_comb begin
+    hist_increment = '0;
+    hist_increment[event_bin] = decision_stats_event_i.valid
+                                && decision_stats_event_i.hist_eligible;
+  end
+
+  // live counters, saturating; a clear drops the increment of its own cycle
+  for (genvar index = 0; index < STAT_COUNTERS; index++) begin : g_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_count_q[index] <= '0;
+      end else if (regfile_stats_clear_i) begin
+        live_count_q[index] <= '0;
+      end else if (count_increment[index] && (live_count_q[index] != '1)) begin
+        live_count_q[index] <= live_count_q[index] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar bin = 0; bin < HIST_BINS; bin++) begin : g_hist
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_hist_q[bin] <= '0;
+      end else if (regfile_stats_clear_i) begin
+        live_hist_q[bin] <= '0;
+      end else if (hist_increment[bin] && (live_hist_q[bin] != '1)) begin
+        live_hist_q[bin] <= live_hist_q[bin] + 1'b1;
+      end
+    end
+  end
+
+  // snapshot takes the values held before this cycle's increment or clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snapshot_q <= '0;
+    end else if (regfile_stats_snapshot_i) begin
+      snapshot_q.decisions <= live_count_q[COUNT_DECISIONS];
+      snapshot_q.accepts <= live_count_q[COUNT_ACCEPTS];
+      snapshot_q.converged <= live_count_q[COUNT_CONVERGED];
+      snapshot_q.frame_errors <= live_count_q[COUNT_FRAME_ERRORS];
+      snapshot_q.timeouts <= live_count_q[COUNT_TIMEOUTS];
+      snapshot_q.tag_gaps <= live_count_q[COUNT_TAG_GAPS];
+      snapshot_q.hist <= live_hist_q;
+    end
+  end
+
+  assign stats_regfile_snapshot_o = snapshot_q;
+
+endmodule
