@@ -144,8 +144,11 @@ module imb_ingest
   assign beat_good = s_axis_tlast_i && beat_final;
 
   // admission gate for a job's last beat
+  // An idle core always admits, so a deadline below the job bound yields
+  // timeouts instead of holding the stream for ever.
   assign gate_need = GATE_W'(core_ingest_remaining_i) + GATE_W'(store_job_cycles_i[beat_bank]);
-  assign gate_open = (gate_need <= GATE_W'(store_cfg_i[beat_bank].deadline));
+  assign gate_open = (core_ingest_remaining_i == '0)
+                     || (gate_need <= GATE_W'(store_cfg_i[beat_bank].deadline));
 
   // framing rules
   assign beat_present = s_axis_tvalid_i && store_configured_i;

@@ -84,7 +84,7 @@ package imb_pkg;
   localparam int unsigned HIST_BINS = 16;
 
   // register reset values
-  localparam logic [NORM_W-1:0] NORM_RESET = NORM_W'(12);
+  localparam logic [NORM_W-1:0] NORM_RESET = NORM_W'(14);
   localparam logic [ITER_W-1:0] ITER_CAP_RESET = ITER_W'(ITER_CAP_MAX);
   localparam logic [CYCLES_W-1:0] DEADLINE_RESET = CYCLES_W'(432);
 

@@ -97,6 +97,7 @@ module imb_regfile
   logic        [ STAT_INDEX_W-1:0]       stat_index;
   logic        [ HIST_INDEX_W-1:0]       hist_index;
 
+  logic                                  cfg_refuse;
   logic                                  write_ctrl;
   logic                                  write_cmd;
   logic                                  write_irq_status;
@@ -178,12 +179,16 @@ module imb_regfile
   // The request is raised from the setup phase and held until the store
   // answers, which keeps flop-field accesses free of wait states when the
   // store answers in the cycle it sees the request.
-  assign regfile_store_cfg_req_o.valid = psel_i && !addr_local && !pready_q && !commit_q;
+  assign regfile_store_cfg_req_o.valid = psel_i && !addr_local && !pready_q && !cfg_refuse;
   assign regfile_store_cfg_req_o.write = pwrite_i;
   assign regfile_store_cfg_req_o.addr = paddr_i;
   assign regfile_store_cfg_req_o.wdata = pwdata_i;
   assign regfile_store_cfg_req_o.strb = pstrb_i;
   assign cfg_fire = regfile_store_cfg_req_o.valid && store_regfile_cfg_rsp_i.done;
+
+  // A configuration write that meets a commit pulse on its way to the store is
+  // refused here without a wait state, as the store would refuse it a cycle later.
+  assign cfg_refuse = apb_setup && !addr_local && pwrite_i && commit_q;
 
   // apb response
   // Ready and error are registered in the setup phase. Local read data is
@@ -196,8 +201,9 @@ module imb_regfile
       local_read_q <= 1'b0;
       cfg_rdata_q <= '0;
     end else begin
-      pready_q <= local_setup || cfg_fire;
-      pslverr_q <= (local_setup && local_error) || (cfg_fire && store_regfile_cfg_rsp_i.error);
+      pready_q <= local_setup || cfg_fire || cfg_refuse;
+      pslverr_q <= (local_setup && local_error) || (cfg_fire && store_regfile_cfg_rsp_i.error)
+                   || cfg_refuse;
       local_read_q <= local_setup && !pwrite_i && local_hit;
       if (cfg_fire && !pwrite_i) begin
         cfg_rdata_q <= store_regfile_cfg_rsp_i.rdata;

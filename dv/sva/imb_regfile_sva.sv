@@ -114,9 +114,10 @@ module imb_regfile_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) access && !addr_config |-> pready_o)
   else $error("wait state on a local register");
 
+  // a configuration write that meets a commit on its way to the store is refused at once
   assert property (@(posedge clk_i) disable iff (!rst_ni) complete && addr_config |-> $past(
       store_regfile_cfg_rsp_i.done
-  ))
+  ) || pslverr_o)
   else $error("configuration access completed before the store answered");
 
   // local decode
