@@ -94,7 +94,7 @@ class Bank:
     z: int = 0
     rounds: int = 0
     bpr: int = 0
-    norm: int = 12
+    norm: int = 14
     iter_cap: int = 32
     logicals: int = 0
     threshold: int = 0

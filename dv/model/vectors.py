@@ -299,6 +299,9 @@ def test_code_switch(rng):
     s.write(m.REG_CMD, m.CMD_COMMIT)
     s.write(m.REG_THRESHOLD, 5)
     s.write(m.REG_CMD, m.CMD_COMMIT)
+    # the commit check takes a few cycles before the bank switches
+    for _ in range(6):
+        s.read(m.REG_ID)
     s.read(m.REG_STATUS, 0x7)
     for k in range(3, hgp.mb):
         last = k == hgp.mb - 1

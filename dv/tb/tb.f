@@ -1,0 +1,15 @@
+dv/tb/tb_pkg.sv
+dv/tb/tb_bus_pkg.sv
+dv/tb/tb_lib_pkg.sv
+dv/tb/tb_apb_master.sv
+dv/tb/tb_aggregator.sv
+dv/tb/tb_sequencer.sv
+dv/tb/tb_scoreboard.sv
+dv/tb/tb_latency_meter.sv
+dv/tb/tb_throughput_meter.sv
+dv/tb/tb_watchdog.sv
+dv/tb/tb_port_sva.sv
+dv/tb/tb_vector_player.sv
+dv/tb/tb_tests_flow.sv
+dv/tb/tb_tests_control.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,234 @@
+module tb_top;
+
+  import imb_pkg::*;
+  import tb_pkg::*;
+  import tb_bus_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [2:0] pprot;
+  logic [APB_DATA_W-1:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [AXIS_DATA_W-1:0] s_axis_tdata;
+  logic [TUSER_W-1:0] s_axis_tuser;
+  logic s_axis_tlast;
+
+  logic m_axis_tvalid;
+  logic m_axis_tready;
+  logic [AXIS_DATA_W-1:0] m_axis_tdata;
+  logic m_axis_tlast;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    #1;
+    tb_clock::cycle++;
+    -> tb_clock::tick;
+  end
+
+  imb_top u_dut (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .pprot_i        (pprot),
+    .prdata_o       (prdata),
+    .pready_o       (pready),
+    .pslverr_o      (pslverr),
+    .irq_o          (irq),
+    .s_axis_tvalid_i(s_axis_tvalid),
+    .s_axis_tready_o(s_axis_tready),
+    .s_axis_tdata_i (s_axis_tdata),
+    .s_axis_tuser_i (s_axis_tuser),
+    .s_axis_tlast_i (s_axis_tlast),
+    .m_axis_tvalid_o(m_axis_tvalid),
+    .m_axis_tready_i(m_axis_tready),
+    .m_axis_tdata_o (m_axis_tdata),
+    .m_axis_tlast_o (m_axis_tlast)
+  );
+
+  tb_apb_master u_apb (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .pstrb_o  (pstrb),
+    .pprot_o  (pprot),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
+  );
+
+  tb_aggregator u_aggregator (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .s_axis_tvalid_o(s_axis_tvalid),
+    .s_axis_tready_i(s_axis_tready),
+    .s_axis_tdata_o (s_axis_tdata),
+    .s_axis_tuser_o (s_axis_tuser),
+    .s_axis_tlast_o (s_axis_tlast)
+  );
+
+  tb_sequencer u_sequencer (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .m_axis_tready_o(m_axis_tready)
+  );
+
+  tb_scoreboard u_scoreboard (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .m_axis_tvalid_i(m_axis_tvalid),
+    .m_axis_tready_i(m_axis_tready),
+    .m_axis_tdata_i (m_axis_tdata),
+    .m_axis_tlast_i (m_axis_tlast)
+  );
+
+  tb_latency_meter u_latency (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .s_axis_tvalid_i(s_axis_tvalid),
+    .s_axis_tready_i(s_axis_tready),
+    .s_axis_tlast_i (s_axis_tlast),
+    .m_axis_tvalid_i(m_axis_tvalid),
+    .m_axis_tready_i(m_axis_tready)
+  );
+
+  tb_throughput_meter u_throughput (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .s_axis_tvalid_i(s_axis_tvalid),
+    .s_axis_tready_i(s_axis_tready),
+    .s_axis_tlast_i (s_axis_tlast),
+    .m_axis_tvalid_i(m_axis_tvalid),
+    .m_axis_tready_i(m_axis_tready)
+  );
+
+  tb_port_sva u_port_sva (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .paddr_i        (paddr),
+    .pready_i       (pready),
+    .pslverr_i      (pslverr),
+    .irq_i          (irq),
+    .s_axis_tvalid_i(s_axis_tvalid),
+    .s_axis_tready_i(s_axis_tready),
+    .m_axis_tvalid_i(m_axis_tvalid),
+    .m_axis_tready_i(m_axis_tready),
+    .m_axis_tdata_i (m_axis_tdata),
+    .m_axis_tlast_i (m_axis_tlast)
+  );
+
+  tb_watchdog u_watchdog (
+    .clk_i(clk)
+  );
+
+  tb_vector_player u_player ();
+
+  tb_tests_flow u_flow ();
+
+  tb_tests_control u_control ();
+
+  // asserted at any point of a cycle, released just after a rising edge; the bus models drive
+  // at the falling edge, so an access or beat queued on return lands in the first cycle after reset
+  task automatic apply_reset(input int unsigned hold, input int unsigned phase);
+    if (phase != 0) #(phase);
+    rst_n = 1'b0;
+    tb_clock::reset_n = 1'b0;
+    tb_expect::clear();
+    u_apb.idle();
+    u_aggregator.idle();
+    repeat (hold) @(posedge clk);
+    tb_expect::clear();
+    rst_n <= 1'b1;
+    tb_clock::reset_n = 1'b1;
+  endtask
+
+  function automatic void dump_state();
+    tb_info($sformatf("s_axis valid %b ready %b last %b user %h, m_axis valid %b ready %b",
+                      s_axis_tvalid, s_axis_tready, s_axis_tlast, s_axis_tuser, m_axis_tvalid, m_axis_tready));
+    tb_info($sformatf("apb sel %b enable %b ready %b addr %h", psel, penable, pready, paddr));
+    tb_info($sformatf("%0d decisions pending, %0d received, %0d beats accepted", tb_expect::pending(),
+                      u_scoreboard.received.size(), u_aggregator.beats_accepted));
+  endfunction
+
+  initial begin
+    string test;
+    string vectors;
+    int unsigned seed;
+    int unsigned gaps;
+    int unsigned ready_percent;
+    longint unsigned watchdog;
+    bit found;
+
+    if (!$value$plusargs("TEST=%s", test)) test = "smoke";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("GAPS=%d", gaps)) gaps = 3;
+    if (!$value$plusargs("BP=%d", ready_percent)) ready_percent = 70;
+    if ($value$plusargs("WATCHDOG=%d", watchdog)) u_watchdog.limit = watchdog;
+    rng_seed(seed);
+    tb_info($sformatf("test %s, seed %0d", test, seed));
+
+    // a falling edge after time zero, so that every flop sees the reset as an event
+    #1;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    tb_clock::reset_n = 1'b1;
+    @(posedge clk);
+
+    found = 1'b1;
+    if (test == "replay") begin
+      if (!$value$plusargs("VECTORS=%s", vectors)) begin
+        tb_error("replay: no +VECTORS file given");
+      end else begin
+        tb_stream::gap_max = gaps;
+        u_sequencer.ready_percent = ready_percent;
+        u_sequencer.mode = (ready_percent >= 100) ? READY_ALWAYS : READY_RANDOM;
+        u_player.play(vectors);
+      end
+    end else begin
+      u_flow.run(test, found);
+      if (!found) u_control.run(test, found);
+      if (!found) tb_error($sformatf("unknown test %s", test));
+    end
+
+    // nothing may follow the last expected decision
+    u_sequencer.mode = READY_ALWAYS;
+    repeat (300) @(posedge clk);
+    if (tb_expect::pending() != 0)
+      tb_error($sformatf("%0d expected decisions never arrived", tb_expect::pending()));
+    tb_info($sformatf("%0d decisions matched, %0d mismatched, %0d timeouts, %0d frame errors",
+                      u_scoreboard.matched, u_scoreboard.mismatched, u_scoreboard.timeouts,
+                      u_scoreboard.frame_errors));
+    if (error_count == 0) begin
+      $display("TEST PASSED: %s", test);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s, %0d errors", test, error_count);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule
