@@ -1,0 +1,52 @@
+BUILD ?= build
+PYTHON ?= python3
+SEED ?= 1
+
+include tools/tools.mk
+
+RTL_F := rtl/imb.f
+SMALL_F := rtl/imb_small.f
+LINT_WAIVERS := rtl/imb_lint.vlt
+VECTORS := $(BUILD)/vectors
+
+.PHONY: all ci lint elab test model-test vectors sim-test mutants compare coverage clean
+
+all: lint elab test
+
+ci: lint elab test mutants
+
+# lint of every shipped build
+lint:
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) --top-module imb_top
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SMALL_F) --top-module imb_top
+	slang --quiet -f $(RTL_F) --top imb_top
+	slang --quiet -f $(SMALL_F) --top imb_top
+
+# structural check of the full build
+elab:
+	$(ELAB_CMD) -f $(RTL_F)
+
+# reference model checks, model vectors, then the testbench in both simulators
+test: model-test vectors sim-test
+
+model-test:
+	$(PYTHON) -B -m pytest -q -p no:cacheprovider dv/model
+
+vectors:
+	mkdir -p $(VECTORS)
+	$(PYTHON) -B dv/model/vectors.py $(VECTORS)
+
+sim-test:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --vectors $(VECTORS) --seed $(SEED)
+
+# planted faults of the units whose own tests pass
+mutants: vectors
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS)
+
+# fixed-point against floating-point comparison of the decoder
+compare:
+	mkdir -p $(BUILD)/compare
+	$(PYTHON) -B dv/model/compare.py --out $(BUILD)/compare/compare.rst --extra
+
+clean:
+	rm -rf $(BUILD)

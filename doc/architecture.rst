@@ -1,0 +1,293 @@
+Imandra-BPD architecture
+========================
+
+Imandra-BPD decodes a syndrome window with layered normalized min-sum belief propagation on a quasi-cyclic code and
+turns the result into an accept or reject decision for one distillation factory. This manual describes the units,
+the decoder pipeline, the number formats and the rules that the bit-exact reference model reproduces. The ports,
+registers and stream formats are specified in the interface specification (doc/interface.rst).
+
+Block diagram
+-------------
+
+::
+
+   s_axis -> ingest -> window 0/1 ---------------------+            +--> decision -> out FIFO -> m_axis
+               |  framing, tag and round checks,        |            |       ^
+               |  detector XOR, bank binding            v            |       |
+               |                                 decoder core -------+   statistics
+   APB -> register file <-> code store (2 banks)        |
+                              geometry, slots,          |
+                              LLR and support tables    |
+                                                        v
+                layer scheduler -> posteriors -> 12 forward shifters -> 64 check processors
+                                      ^                                   + check state
+                                      +--------- 12 inverse shifters <----+
+                                      |
+                                      +-> convergence, confidence pass
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Function
+   * - register file
+     - ``imb_regfile``
+     - APB4 slave, control, status, interrupts, statistics window, forwarding of configuration accesses
+   * - code store
+     - ``imb_code_store``, ``imb_commit_check``
+     - two configuration banks, commit check, bank drain tracking, re-sync copy, LLR and support tables
+   * - syndrome ingest
+     - ``imb_ingest``
+     - stream framing and errors, detector formation, two window buffers, bank binding, admission rule
+   * - decoder core
+     - ``imb_core``
+     - job intake, posterior initialization, pipeline control, result tokens, timeouts
+   * - layer scheduler
+     - ``imb_scheduler``
+     - layer issue order, bubbles, iteration count, speculative issue and stop
+   * - convergence unit
+     - ``imb_convergence``
+     - per-iteration syndrome check on the hard decision and flip tracking
+   * - posterior unit
+     - ``imb_posterior``
+     - posterior storage, 12-port crossbar read, initialization, delta write-back
+   * - shifter network
+     - ``imb_shifter_net``, ``imb_shifter``
+     - 12 forward and 12 inverse cyclic shifters for any lifting size
+   * - check-node array
+     - ``imb_cn_array``, ``imb_cnp``, ``imb_check_state``
+     - 64 check processors and the compressed check state
+   * - confidence unit
+     - ``imb_confidence``
+     - logical correction and minimum posterior magnitude per logical support
+   * - decision unit
+     - ``imb_decision``
+     - outcome correction, accept rule, deadline counters, output FIFO, stream master
+   * - statistics
+     - ``imb_stats``
+     - counters and confidence histogram with snapshot and clear
+
+Wrappers hold every RAM (``imb_ram_1p``) and FIFO (``imb_fifo``). The RAM wrapper is a behavioural model in
+simulation and maps arrays over 4,096 bits onto the PDK's 64x64 single-port SRAM macros in synthesis. The block has no
+clock gates and no synchronizers.
+
+Code model
+----------
+
+A code has MB block-rows, NB block-columns and lifting size Z. Each block-row holds up to 12 slots, each naming a
+block-column and a shift s below Z. Check lane i of block-row r is connected to column lane (i + s) mod Z of the
+slot's block-column. Each block-row is one layer. The block-column mask of a layer is the set of block-columns named
+by its valid slots. Lanes at and above Z take no part in anything.
+
+Job flow
+--------
+
+Ingest writes detector bits into the window buffer it owns and, at the close of a job, queues a descriptor (tag,
+outcome word, bank, window, frame-error flag, zero-syndrome flag) for the decoder and starts the window's deadline
+counter in the decision unit. The decoder takes descriptors in order. It returns frame-error jobs and jobs whose
+window has already expired at once, and decodes the others: it initializes the posteriors from the bank's LLR table
+one block-column per cycle, runs iterations until convergence or the iteration cap, runs the confidence pass, and
+hands one result token to the decision unit. The window is released in the cycle the decision unit takes the token.
+The decision unit forms the decision beat and writes it to the output FIFO, and the statistics count it when it
+leaves on ``m_axis``.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Range
+   * - prior (LLR table)
+     - 8-bit two's complement
+     - -128 is loaded as -127
+   * - posterior P
+     - 8-bit two's complement, saturating
+     - -127 to 127
+   * - extrinsic Q = P - R
+     - 8-bit, saturating
+     - -127 to 127, magnitude 7 bits
+   * - message R
+     - sign and 5-bit magnitude
+     - -31 to 31
+   * - message delta
+     - 7-bit two's complement
+     - -62 to 62
+   * - normalization factor alpha
+     - unsigned, sixteenths
+     - 1 to 16
+   * - confidence
+     - unsigned
+     - 0 to 127
+
+A positive value means that the column is more likely 0. The hard decision of a column is the sign bit of its
+posterior, and a zero counts as positive throughout.
+
+Check-node arithmetic
+---------------------
+
+For check i of layer r, the edge j is slot j of the block-row. It is active when the slot is valid and i < Z. With
+the layer's stored state (normalized min1 and min2, the index of min1 and the 12 message signs), the old message of
+edge j is R_old = (sign_j ? -m : m), where m is min2 on the index edge and min1 elsewhere. R_old is 0 on every edge in
+a job's first pass over the layer, because a valid bit per layer is cleared when the job starts.
+
+1. Q_j = clamp(P_j - R_old_j, -127, 127).
+2. min1 is the least ``|Q_j|`` over active edges and index the lowest j that attains it. min2 is the least ``|Q_j|``
+   over the other active edges. A missing minimum is 127.
+3. S is the syndrome bit XOR the sign bits of all active Q_j.
+4. n1 = min(31, (min1 x alpha) >> 4) and n2 = min(31, (min2 x alpha) >> 4). Normalization truncates first and
+   saturates second, so the whole 5-bit range is used.
+5. The new message on active edge j has sign S XOR sign(Q_j) and magnitude n2 on the index edge, n1 elsewhere.
+6. The delta R_new - R_old is sent back. Inactive edges send 0.
+7. The stored state of the layer becomes (n1, n2, index, new signs), and the layer is valid.
+
+The posterior write-back computes P = clamp(P + delta, -127, 127) on the value held at the time of the write, which
+may differ from the value that was read. No update is ever lost.
+
+Pipeline
+--------
+
+One layer is issued per cycle with all of its slots in parallel. The pipeline has four stages, so D = 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - scheduler pick, slot lookup, 12-port posterior crossbar read, forward cyclic shift
+   * - 2
+     - check-state read, old messages, Q, magnitudes and signs, first levels of the minimum search
+   * - 3
+     - rest of the minimum search, sign product, normalization, new messages and deltas, check-state write
+   * - 4
+     - inverse cyclic shift, steering to block-columns, saturating add into the posteriors
+
+A layer issued at cycle t reads the posteriors at t and writes them at the end of t + 3. A layer issued at t + 4 or
+later sees that write, and a layer issued earlier reads the older value. The check state of a layer is written at
+the end of t + 2 and read again no earlier than its next issue.
+
+Layer scheduler
+---------------
+
+In each cycle the scheduler considers the layers of the current iteration that have not yet been issued. A layer
+whose own previous issue is less than D cycles old is not eligible, because its extrinsic value would otherwise
+subtract a message that the posteriors do not yet hold. Among the eligible layers it issues the one whose
+block-column mask overlaps least (by population count) with the union of the masks of the layers issued in the
+previous D - 1 cycles, taking the lowest index on a tie. Bubbles add nothing to that union, and the union is empty at
+the first issue of a job. With no eligible layer a bubble is inserted. An iteration therefore takes max(MB, D) issue
+cycles, 8 at full size against the 12-cycle requirement, and only codes with fewer than D layers see bubbles.
+
+When every layer of iteration k has been issued, the scheduler issues iteration k + 1 from the next cycle
+speculatively, unless k is the cap.
+
+Convergence
+-----------
+
+For every issued layer the convergence unit checks each active check against the hard decisions of the shifted
+words as read in stage 1, and every write-back compares the sign of each written lane before and after. Iteration k
+has converged when every check of every layer of k was satisfied and no write-back in the cycles from the first
+issue of k to the last write-back of k changed a hard decision. The hard decision was then constant during the whole
+iteration, so it reproduces the syndrome exactly.
+
+The verdict on iteration k is formed in the cycle of its last write-back and registered. From the next cycle every
+write-back of iteration k + 1 is suppressed when k converged, so the stored posteriors are exactly those at the end
+of k. With D = 4 the first speculative write-back comes exactly one cycle after the verdict. The iteration count
+reported is k.
+
+When the iteration cap ends without convergence, the core issues every layer once more as a check-only sweep, with
+all write-backs suppressed and its first issue after the last write-back of the cap. When every check of the sweep is
+satisfied the job is converged with the cap as its iteration count, otherwise it is reported unconverged. Without
+the sweep, a job whose last wrong column flips in the last iteration would be reported unconverged, and with a cap
+of 1 no job with a nonzero syndrome could ever converge.
+
+At the end of initialization, a job whose zero-syndrome flag is set and whose priors in use are all non-negative is
+converged with zero iterations. It is decided with no correction and confidence 127 and skips the iterations and the
+confidence pass. Reporting the prior magnitudes instead would rank these, the cleanest jobs, below jobs whose
+posteriors grew over a few iterations.
+
+Confidence pass
+---------------
+
+After the last iteration the confidence unit reads one block-column of posteriors and the matching row of the
+support table per cycle. For each loaded logical l it accumulates the XOR of the hard decisions over its support,
+which is correction bit l, and the least posterior magnitude over its support, 127 for an empty support. The
+confidence is the least of those minima over the loaded logicals, 127 when no logical is loaded.
+
+Ending jobs and timeouts
+------------------------
+
+Every window yields exactly one token. Each deadline counter drives an expired level into the core that stays set
+until its window is released. The core alone ends jobs: it returns a queued job whose window has expired at once as a
+timeout, and when the window of the job it is decoding expires it stops issuing, suppresses every later write-back,
+drains the pipeline and returns the token marked timeout. A token presented before the expiry is never changed.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Kind
+     - Access
+   * - LLR table
+     - 64 rows x 512 bits, row = bank and block-column
+     - single-port RAM, 8 macros of 64x64
+     - one row per cycle at initialization, APB and copy in idle cycles
+   * - support table
+     - 64 rows x 1,024 bits
+     - single-port RAM, 16 macros of 64x64
+     - one row per cycle in the confidence pass, APB and copy in idle cycles
+   * - posteriors
+     - 24 x 64 x 8 bits
+     - flops
+     - 12 reads and up to 12 delta writes per cycle
+   * - check state
+     - 8 x 64 x 26 bits
+     - flops
+     - one layer read and one layer written per cycle
+   * - configuration banks
+     - 2 banks, 12 slots x 8 block-rows each
+     - flops
+     - read directly by ingest, decoder and decision unit
+   * - window buffers
+     - 2 x 512 bits and the raw previous round
+     - flops
+     - one beat written per cycle, read by layer
+
+Latency budget
+--------------
+
+.. list-table:: Worst case at full size, 32 iterations, no output backpressure
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - window hand-off
+     - 2
+   * - posterior initialization
+     - NB + 2 = 26
+   * - 32 iterations of 8 issue cycles
+     - 256
+   * - pipeline drain and verdict
+     - D + 1 = 5
+   * - check-only sweep after the cap
+     - D - 1 + MB + D + 1 = 16
+   * - confidence pass
+     - NB + 3 = 27
+   * - decision and output register
+     - 3
+   * - total
+     - 335, bounded by J = 340, against 448
+
+The admission rule of the interface specification holds a job's last beat until the decoder's remaining work plus
+the new job's bound fits its deadline, so the bound also holds for jobs that arrive after a long stall of the decision
+stream.

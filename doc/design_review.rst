@@ -1,0 +1,118 @@
+Design review
+=============
+
+The plan of the block was reviewed twice by reviewers who had only the requirements and the plan. Each finding below
+gives the failing case, its severity, the fix now in the design and the test or run that covers it. Test names are
+those of the top-level testbench (``make test``) unless stated otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A deadline expiring in the cycle a job's token leaves the decoder is sampled after the next job has started,
+       which squashes the wrong job or leaves an orphan abort.
+     - high
+     - Each window drives an expired level into the decoder, which alone ends jobs. Only the job of an expired window
+       is squashed, a token completed in the expiry cycle is a normal result, and every window yields one token.
+     - ``deadline`` (expiry while queued, while decoding and at completion), one-token assertion in the decoder
+       checker
+   * - L2
+     - A job that loses its last beat upstream makes ingest discard the next good job as well, so the sequencer pairs
+       later verdicts with the wrong attempts.
+     - high
+     - A beat with round index 0 and a new tag always starts a new job, and the broken job is closed at once as a
+       frame error.
+     - ``framing`` vectors (lost last beat, lost middle beat, tag change, early TLAST, at one and eight rounds)
+   * - L3
+     - Clearing enable in mid-job stops the stream, the job never ends, the old bank never drains and the commit stays
+       busy for ever.
+     - high
+     - Enable acts at job boundaries, control registers are unbanked and never locked, and a flush closes a partial
+       job as a frame error.
+     - ``flush``, ``disable_commit``, ``stalled_commit``
+   * - L4
+     - A long decision-stream stall turns queued jobs into timeout rejects.
+     - medium
+     - Deadline counters hold while the output FIFO is full, and the latency target is stated without output
+       backpressure.
+     - ``backpressure``
+   * - L5
+     - Commit busy ends before the table re-sync copy, so a shadow write is overwritten by the copy or a second commit
+       activates a half-copied bank.
+     - medium
+     - Busy and the commit-done interrupt cover the drain and the whole copy, whose bound is specified.
+     - ``commit_during_copy``, code store checker
+   * - B1
+     - A deep pipeline turns layered decoding into flooding and loses about a third of the converged frames.
+     - high
+     - D = 4, the smallest depth that fits the clock.
+     - ``make compare`` (converged frames and mean iterations at D = 4 and D = 1)
+   * - B2
+     - Jobs whose last beats arrive closer than the decoder's busy time cannot all meet 448 cycles.
+     - high
+     - The interface specification states the arrival rule and what happens to early arrivals (queued in order,
+       counted when they time out), and the admission rule holds the last beat of a job that could not meet its
+       deadline.
+     - ``latency``, ``deadline``
+   * - B3
+     - The area and flop estimates were half the real size.
+     - medium
+     - The architecture states the full figures. The area budget comes from synthesis of the full-size design.
+     - not run yet (synthesis of the full-size design)
+   * - B4
+     - Clipping the magnitude to 31 before normalizing wastes a quarter of the message range and fails the
+       floating-point comparison at realistic prior scales.
+     - medium
+     - The search runs on 7-bit magnitudes, then normalizes, then saturates to 31. The prior scale of the test codes
+       is fixed and swept.
+     - ``make compare``, check-node unit testbench (normalization for every factor)
+   * - O1
+     - With D = 8 every layer of an 8-layer code reads only the previous iteration, so the least-overlap pick has no
+       effect and mean iterations rise from 5.4 to 13.9.
+     - high
+     - As B1.
+     - ``make compare``
+   * - O2
+     - A zero-syndrome job decided from its priors reports the prior magnitude as confidence, so a threshold taken from
+       the histogram rejects the cleanest jobs.
+     - high
+     - An iteration-zero decision reports confidence 127 and no correction.
+     - ``zero_syndrome`` vectors (threshold above every prior, accepted, counted in bin 15)
+   * - O3
+     - The first speculative write-back can land before the verdict on the previous iteration, so the final
+       posteriors hold part of a squashed iteration.
+     - medium
+     - The verdict is registered in the cycle of the last write-back of the iteration and gates every later
+       write-back.
+     - ``converge_1_to_6`` vectors, squash assertion in the decoder checker
+   * - O4
+     - Flop count, as B3.
+     - medium
+     - As B3.
+     - as B3
+   * - S1
+     - After a long output stall, job B starts late and job C, which arrived within the arrival rule, times out behind
+       it through the block's own backlog.
+     - high
+     - Admission rule: the last beat of a job is accepted only when the decoder's remaining work plus the job's own
+       bound fits its deadline.
+     - ``late_arrival``
+   * - S2
+     - A hard decision that becomes correct in the last iteration is reported as unconverged, and with a cap of 1 no
+       job with a nonzero syndrome can converge.
+     - high
+     - After an unconverged capped iteration the decoder runs a check-only sweep with write-backs suppressed and
+       takes the converged flag from it.
+     - ``cap_sweep`` vectors
+   * - S3
+     - A beat that closes a broken job and starts the next is accepted while both windows are taken, so its data is
+       lost.
+     - high
+     - The broken job is closed without taking the beat, and the beat is accepted only when a window is free.
+     - ``late_close``

@@ -1,0 +1,526 @@
+Imandra-BPD interface specification
+===================================
+
+Imandra-BPD receives one syndrome window per distillation attempt on an AXI4-Stream slave, decodes it with layered
+normalized min-sum belief propagation on the quasi-cyclic code held in its active configuration bank, and returns one
+decision beat per job on an AXI4-Stream master. Software configures the block over APB4. The block has one clock
+(``clk_i``, 64 MHz in the reference flow) and one asynchronous active-low reset (``rst_ni``). Everything a user of the
+block can observe at its ports and registers is specified here. The microarchitecture is described in
+the architecture manual (doc/architecture.rst).
+
+Parameters
+----------
+
+The full build and the reduced build used for proofs differ only in the package limits below. The register map and
+the stream layouts are the same in both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full build
+     - Reduced build
+     - Meaning
+   * - ``Z_MAX``
+     - 64
+     - 4
+     - largest lifting size
+   * - ``MB_MAX``
+     - 8
+     - 3
+     - largest number of block-rows (layers)
+   * - ``NB_MAX``
+     - 24
+     - 6
+     - largest number of block-columns
+   * - ``SLOTS``
+     - 12
+     - 4
+     - circulant slots per block-row
+   * - ``COL_WEIGHT_MAX``
+     - 6
+     - 6
+     - circulants per block-column
+   * - ``ITER_CAP_MAX``
+     - 32
+     - 32
+     - largest iteration cap
+   * - ``LOGICALS``
+     - 16
+     - 16
+     - logical supports
+   * - ``PIPE_DEPTH`` (D)
+     - 4
+     - 4
+     - decoder pipeline depth
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, rising edge
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low, released synchronously by the integrator
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 14
+     - APB4 byte address, bits 1:0 ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, registered
+   * - ``s_axis_tvalid_i``, ``s_axis_tready_o``
+     - in, out
+     - 1
+     - syndrome stream handshake
+   * - ``s_axis_tdata_i``
+     - in
+     - 64
+     - one block-row of detector bits, lane i in bit i
+   * - ``s_axis_tuser_i``
+     - in
+     - 27
+     - tag, round index and raw-outcome word
+   * - ``s_axis_tlast_i``
+     - in
+     - 1
+     - last beat of a job
+   * - ``m_axis_tvalid_o``, ``m_axis_tready_i``
+     - out, in
+     - 1
+     - decision stream handshake
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - decision beat
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - always 1, every decision is a packet of one beat
+
+Syndrome stream
+---------------
+
+Framing
+~~~~~~~
+
+A job is MB beats, sent as ROUNDS rounds of BEATS_PER_ROUND (BPR) beats, with ROUNDS x BPR = MB. Beat k of the job
+(counting from 0) carries block-row k of the syndrome window in ``TDATA[Z-1:0]``. Data bits at and above Z are
+ignored. Beat k belongs to round k / BPR, and its expected round index is that round modulo 8. TLAST must be set on
+beat MB-1 and on no other beat of the job.
+
+.. list-table:: TUSER fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Use
+   * - 7:0
+     - tag
+     - job tag, constant within a job
+   * - 10:8
+     - round
+     - round index of the beat
+   * - 26:11
+     - outcome
+     - raw distillation check outcomes, read on the TLAST beat only
+
+The detector bits of a beat of round 0 are its raw bits. The detector bits of beat k of a later round are the raw
+bits of beat k XOR the raw bits of beat k - BPR. The zero-syndrome flag of a job is set when every detector bit of
+the window (block-rows below MB, lanes below Z) is zero.
+
+A job is bound to the active configuration bank in the cycle its first beat is accepted. It is framed, decoded and
+decided with that bank, whatever commits happen later.
+
+Acceptance
+~~~~~~~~~~
+
+``s_axis_tready_o`` is low while ``rst_ni`` is low, until the first successful commit, and whenever the presented
+beat cannot be taken in that cycle. A beat that starts a job needs a free window buffer and ``CTRL.enable`` = 1. The
+last beat of a job is accepted only when the admission rule below holds. Beats are never dropped by backpressure.
+Beats are dropped only by the framing rules.
+
+Admission rule
+~~~~~~~~~~~~~~
+
+The last beat of a job of bank b is accepted when the decoder is idle, or when R + J(b) <= DEADLINE(b), where R is
+the decoder's upper bound on the cycles it still needs for the jobs already handed to it, and
+J(b) = 16 + 2 NB + (cap + 1) max(MB, D) + 3 D is the worst-case time of one job of bank b from its last beat to its
+decision with the decoder idle. At the job period of 512 cycles the decoder is idle when a job's last beat arrives, so
+the rule never stalls. After a long stall of the decision stream it holds the aggregator until the queued job's
+remaining time allows the new job to meet its deadline, so a job that arrives within the arrival rule is never timed
+out by the block's own backlog. An idle decoder always admits, so a DEADLINE below J(b) produces timeouts rather than
+a stream that never completes.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+Ingest is in one of three states: idle (no job open), open (a job is being received) and discard. With a job open,
+the presented beat is checked in the order of the table. The first rule that applies decides.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Beat presented with a job open
+     - Outcome
+   * - a
+     - round index 0 and a tag other than the job's tag
+     - The open job is closed as a frame error in that cycle without taking the beat. The beat then starts a new job
+       as soon as a window is free.
+   * - b
+     - round index not the expected one, or a tag other than the job's tag
+     - The job is closed as a frame error. The beat is taken and dropped, and ingest discards up to and including the
+       next TLAST beat. If the dropped beat carries TLAST, ingest returns to idle.
+   * - d
+     - TLAST before beat MB-1
+     - The beat is taken as the job's last beat and the job is closed as a frame error. Its outcome word is kept.
+   * - e
+     - beat MB-1 without TLAST
+     - The beat is taken, the job is closed as a frame error with outcome 0, and ingest discards up to and including
+       the next TLAST beat.
+   * - good
+     - beat MB-1 with TLAST
+     - The job is closed normally.
+
+In idle, a beat with round index 0 starts a job. Any other beat is dropped and, unless it carries TLAST, ingest moves
+to discard. In discard, a beat with round index 0 and a tag other than that of the last job started starts a new job.
+Every other beat is dropped, and a dropped TLAST beat returns ingest to idle. A lost last beat upstream therefore
+costs one decision, not two.
+
+Every job closed by ingest, normally or as a frame error, yields exactly one decision beat. A frame-error job is not
+decoded. Its decision carries status frame error and its raw outcome word, or 0 when it was closed without a TLAST
+beat. Dropped beats yield nothing.
+
+When a job starts, its tag is compared with the tag of the previous job started since reset. A tag other than the
+previous tag plus one (modulo 256) sets ``IRQ_STATUS.tag_gap`` and counts in the tag-gap counter. The job is decoded
+normally. The first job after reset is not compared.
+
+Decision stream
+---------------
+
+.. list-table:: Decision beat
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 7:0
+     - tag
+     - the job's tag
+   * - 8
+     - accept
+     - release the candidate state
+   * - 9
+     - converged
+     - the hard decision reproduces the syndrome
+   * - 11:10
+     - status
+     - 0 decoded, 1 frame error, 2 timeout
+   * - 17:12
+     - iterations
+     - iterations run, 0 to 32
+   * - 24:18
+     - confidence
+     - weakest logical's minimum posterior magnitude, 0 to 127
+   * - 40:25
+     - correction
+     - logical correction, bit l for logical l
+   * - 56:41
+     - corrected
+     - raw outcome word after the correction
+   * - 63:57
+     - reserved
+     - zero
+
+Decisions leave in the order in which ingest closed the jobs, one per job. For a decoded job the corrected outcome
+bit i is the raw bit i XOR the parity of (outcome map row i AND correction). The job is accepted when its status is
+decoded, it converged, every corrected outcome bit selected by the check mask is zero, and its confidence is greater
+than or equal to the threshold. Equality accepts. A frame-error or timeout decision has accept, converged,
+iterations, confidence and correction zero, and carries the raw outcome word as its corrected outcome.
+
+A job that is decided from its priors at iteration zero (zero syndrome and every prior in use non-negative) reports
+converged 1, iterations 0, correction 0 and confidence 127. A job that does not converge within its iteration cap
+reports converged 0 and the cap as its iteration count.
+
+Latency and deadline
+--------------------
+
+Decision latency is counted from the cycle in which a job's last beat is accepted to the first cycle in which its
+decision beat is valid on ``m_axis``. With no output backpressure and last beats at least 512 cycles apart, every job
+is decided within J(b) cycles, 340 at full size (MB 8, NB 24, Z 64) with an iteration cap of 32, against the
+requirement of 448 cycles. The measured figure is given in the README with the test that measured it.
+
+Each window buffer has a deadline counter. It is cleared and started when ingest closes the job held in the window,
+counts every cycle in which the output FIFO is not full, and expires when it reaches the DEADLINE of the job's bank.
+A job whose window expires before the decoder takes it is returned undecoded as a timeout. A job whose window expires
+while it is being decoded is stopped and returned as a timeout within 8 cycles. A result completed in the cycle of
+the expiry is a normal result. A timeout decision is a reject. The reset value of DEADLINE, 432, keeps every decision
+within 448 cycles of its last beat when no output backpressure occurs.
+
+Backpressure on ``m_axis`` fills the output FIFO (4 beats), then holds the decoder's finished result, then both
+window buffers, and finally holds ``s_axis_tready_o`` low. Deadline counters do not advance while the output FIFO is
+full, so a stall of the decision stream never turns queued jobs into timeouts.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. Unused bits read 0 and ignore writes. Byte strobes are
+honoured. Accesses complete without wait states, except accesses to the LLR and support tables, which wait with
+``pready_o`` low while the decoder uses the table RAM (at most one initialization or confidence pass, 30 cycles).
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x494D4201
+     - block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - bit 0 enable
+   * - 0x008
+     - CMD
+     - WO
+     - 0
+     - bit 0 commit, bit 1 flush, bit 2 statistics snapshot, bit 3 statistics clear, reads 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - bit 0 configured, bit 1 commit busy, bit 2 active bank, bit 3 job open, bit 4 decoder busy
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 commit done, bit 1 commit error, bit 2 frame error, bit 3 tag gap, bit 4 timeout
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - bits 4:0 enable the matching IRQ_STATUS bits
+   * - 0x018
+     - COMMIT_ERROR
+     - RO
+     - 0
+     - bits 7:0 rules failed by the last refused commit
+   * - 0x020 to 0x034
+     - STAT_*
+     - RO
+     - 0
+     - snapshot of decisions, accepts, converged, frame errors, timeouts, tag gaps
+   * - 0x040 to 0x07C
+     - HIST_0 to HIST_15
+     - RO
+     - 0
+     - snapshot of the confidence histogram bins
+   * - 0x100
+     - CFG_GEOMETRY
+     - RW
+     - 0
+     - bits 3:0 MB, 8:4 NB, 15:9 Z, 19:16 ROUNDS, 23:20 BPR
+   * - 0x104
+     - CFG_DECODE
+     - RW
+     - 0x0000_200E
+     - bits 4:0 normalization factor in sixteenths, 13:8 iteration cap, 20:16 number of logicals
+   * - 0x108
+     - CFG_THRESHOLD
+     - RW
+     - 0
+     - bits 6:0 confidence threshold, 31:16 check mask
+   * - 0x10C
+     - CFG_DEADLINE
+     - RW
+     - 432
+     - bits 11:0 deadline in cycles
+   * - 0x140 + 4 i
+     - CFG_OUTCOME_MAP_i
+     - RW
+     - 1 << i
+     - bits 15:0, bit j set when correction bit j flips outcome bit i
+   * - 0x200 + 4 (16 r + s)
+     - CFG_SLOT_r_s
+     - RW
+     - 0
+     - slot s of block-row r: bits 5:0 shift, 12:8 block-column, 16 valid
+   * - 0x1000 + 64 c + lane
+     - LLR table
+     - RW
+     - none
+     - prior of lane ``lane`` of block-column c, one signed byte per lane, four lanes a word
+   * - 0x2000 + 128 c + 8 l + 4 h
+     - support table
+     - RW
+     - none
+     - logical l over block-column c, bit b of the word is lane 32 h + b
+
+Addresses from 0x100 up address the shadow configuration bank. Slots 12 to 15 of a block-row read 0 and ignore
+writes. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
+
+``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. IRQ_STATUS bits are set by their events and cleared by
+writing 1. Frame error and tag gap are set when ingest detects them, timeout when a timeout decision leaves on
+``m_axis``, commit done and commit error when a commit ends.
+
+Commands written to CMD act in the cycle after the APB access completes, and ``irq_o`` follows its IRQ_STATUS bit
+one cycle later. A read that follows a command write already sees the command's effect.
+
+The reset value of the normalization factor is 14/16. At 12/16 the fixed-point decoder misses the 10% agreement
+with floating point on the bivariate-bicycle test code (``make compare``), because truncation weakens small messages.
+
+Error responses
+~~~~~~~~~~~~~~~
+
+``pslverr_o`` is asserted, and the access changes nothing, for an address outside the map, a write to a read-only
+register, any configuration write while a commit is busy, and a write to CMD with the commit bit set while a commit
+is busy (none of that write's bits act then). Reads of unmapped addresses return 0.
+
+Configuration banks and commit
+------------------------------
+
+Two complete configuration banks are held. One is active and serves every job bound to it. The other is the shadow,
+which software edits through the configuration addresses. After reset bank 0 is active, no bank is valid, and
+``STATUS.configured`` is 0. Writing ``CMD.commit`` starts a commit:
+
+1. ``STATUS.busy`` is set and the shadow bank is checked against the rules below. A failed check writes the failed
+   rules to COMMIT_ERROR, sets ``IRQ_STATUS.commit_error`` and ends the commit with the active bank unchanged.
+2. The shadow bank becomes active in the cycle after the check passes, and ``STATUS.configured`` is set. A job whose
+   first beat is accepted in a later cycle binds to the new bank. Jobs already bound keep the old bank.
+3. The commit waits until every job bound to the old bank has been decided.
+4. The new active bank is copied into the old one: the register fields in one cycle, then the 48 table rows (24 of the
+   LLR table and 24 of the support table, read and written in idle RAM cycles). The shadow then equals the active
+   configuration again, so software can edit it field by field.
+5. ``STATUS.busy`` clears and ``IRQ_STATUS.commit_done`` is set.
+
+The copy needs 2 NB_MAX + 2 cycles when the decoder leaves the table RAMs idle, and every cycle in which the decoder
+reads a table delays it by one. While a commit is busy, configuration writes and a second commit are refused with
+``pslverr_o``. Configuration reads are served and return the shadow bank, which during the copy may be partly
+updated. Control, status, interrupt and statistics registers are never locked.
+
+.. list-table:: Commit rules
+   :header-rows: 1
+
+   * - COMMIT_ERROR bit
+     - Rule
+   * - 0
+     - 1 <= MB <= MB_MAX, 1 <= NB <= NB_MAX, 2 <= Z <= Z_MAX
+   * - 1
+     - ROUNDS >= 1, BPR >= 1, ROUNDS x BPR = MB
+   * - 2
+     - every valid slot of a block-row below MB names a block-column below NB
+   * - 3
+     - the valid slots of one block-row name distinct block-columns
+   * - 4
+     - every valid slot's shift is below Z
+   * - 5
+     - every block-column is named by at most 6 valid slots of block-rows below MB
+   * - 6
+     - 1 <= iteration cap <= 32
+   * - 7
+     - 1 <= normalization factor <= 16, number of logicals <= 16
+
+Control commands
+----------------
+
+``CTRL.enable`` is sampled when a job would start. Clearing it lets a job already open run to its end, and no new job
+starts until it is set again. ``CMD.flush`` closes a partly received job at once as a frame error with outcome 0 and
+ends discard. No beat is accepted in the cycle in which the flush acts. A flush with no job open has no other effect.
+
+Statistics
+----------
+
+Live counters count decisions as they leave on ``m_axis``: every decision, accepted decisions, converged decisions,
+frame-error decisions and timeout decisions. The tag-gap counter counts when ingest flags a gap. The histogram has 16
+bins of confidence / 8 and counts the decisions whose acceptance rests on the threshold alone (status decoded,
+converged, every masked check zero). Counters are 32 bits and saturate.
+
+``CMD.snapshot`` copies every live counter into the STAT and HIST registers in one cycle, so software reads a
+consistent set. An event in the snapshot cycle is counted in the live counter but is not in that snapshot.
+``CMD.clear`` zeroes the live counters, and an event in the clear cycle is lost. A write with both bits snapshots
+first. Reset zeroes live counters and snapshots.
+
+Concurrent requests
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - APB table access and a decoder table read in the same cycle
+     - The decoder wins. The APB access waits with ``pready_o`` low and completes in the next idle RAM cycle.
+   * - APB table access and the commit copy
+     - A table write is refused while a commit is busy. A read is served in an idle cycle, in either order with the
+       copy.
+   * - Commit taking effect and a job's first beat in the same cycle
+     - The job binds to the bank that was active in that cycle, which is the old bank.
+   * - Flush and a beat in the same cycle
+     - The flush acts and the beat is not accepted in that cycle.
+   * - Flush and TLAST
+     - A TLAST beat accepted before the flush cycle closes its job normally, and the flush then finds no open job.
+   * - Deadline expiry and job completion
+     - A result presented in the expiry cycle is a normal result. A job still running after it is returned as a
+       timeout.
+   * - Snapshot or clear and a counter event
+     - The event is in the live counter but not in the snapshot. A clear in the same cycle loses the event.
+   * - Commit write while a commit is busy
+     - Refused with ``pslverr_o``, nothing in that write acts.
+   * - IRQ_STATUS write-1-to-clear and a new event on that bit
+     - The event wins and the bit stays set.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, which has one clock domain. Reset empties the window buffers, the decoder and the
+output FIFO, discards any job in flight without a decision, clears all control state, statistics and interrupts, and
+returns every register to its reset value with both banks invalid. The table RAM contents are not reset. While
+``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low, so no port accepts a transfer.
+The first cycle after reset accepts an APB access normally. The syndrome stream is accepted once a commit has
+succeeded.
