@@ -651,6 +651,27 @@ def test_full_size(rng):
     return s
 
 
+def test_cap_sweep(rng):
+    """With non-negative priors no job converges inside iteration 1, so every job
+    decided converged at a cap of 1 was found by the check-only sweep."""
+    s = start("cap_sweep")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.01, 0.01)
+    first = True
+    for cap in (1, 2):
+        detectors, _, result, hits = search(
+            code, priors, rng, lambda r: r.converged & (r.iterations == cap), 0.01, 400, cap=cap)
+        misses = np.flatnonzero(~result.converged)
+        s.program(code, priors, threshold=0, cap=cap)
+        if first:
+            s.enable()
+            first = False
+        for index in list(hits[:4]) + list(misses[:2]):
+            s.job(code, detectors[index])
+        s.snapshot()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -670,6 +691,7 @@ TESTS = {
     "self_hazard": test_self_hazard,
     "small_code": test_small,
     "full_size": test_full_size,
+    "cap_sweep": test_cap_sweep,
 }
 
 
