@@ -11,5 +11,12 @@ export IMB_SIM_CMD
 IMB_SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module imb_top
 export IMB_SIM_RANDOM_INIT
 
-# synthesis
-SYNTH_CMD = gatesyn
+# synthesis at the slow corner with the SRAM macros
+IHP_REF = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_LIBS = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+             $(IHP_REF)/sg13g2_sram/lib/RM_IHPSG13_1P_64x64_c2_bm_bist_slow_1p08V_125C.lib
+SYNTH_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+             $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+             $(IHP_REF)/sg13g2_sram/lef/RM_IHPSG13_1P_64x64_c2_bm_bist.lef
+SYNTH_CMD = gatesyn --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
+            --sdc syn/imb_top.sdc -D IMB_SRAM_MACROS --same-polarity --threads $(shell nproc)
