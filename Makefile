@@ -9,7 +9,7 @@ SMALL_F := rtl/imb_small.f
 LINT_WAIVERS := rtl/imb_lint.vlt
 VECTORS := $(BUILD)/vectors
 
-.PHONY: all ci lint elab test model-test vectors sim-test mutants compare coverage clean
+.PHONY: all ci lint elab test model-test vectors sim-test mutants synth compare clean
 
 all: lint elab test
 
@@ -42,6 +42,12 @@ sim-test:
 # planted faults of the units whose own tests pass
 mutants: vectors
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS)
+
+# full-size synthesis at the slow corner: netlist, area and timing reports
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD) -o $(BUILD)/synth/imb_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || (tail -n 20 $(BUILD)/synth/synth.log; exit 1)
+	tail -n 40 $(BUILD)/synth/synth.log
 
 # fixed-point against floating-point comparison of the decoder
 compare:
