@@ -39,6 +39,12 @@ TESTS = [
     ("throughput", "full"),
 ]
 
+# unit testbenches: name, file list, top
+UNIT_TESTS = [
+    ("unit_shifter", "dv/unit/shifter/tb.f", "tb_shifter"),
+    ("unit_cn_array", "dv/unit/cn_array/tb.f", "tb_cn_array"),
+]
+
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--output-split", "3000",
@@ -48,11 +54,12 @@ VERILATOR_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 
 class Test:
-    def __init__(self, name, size, plusargs=None, test_arg=None):
+    def __init__(self, name, size, plusargs=None, test_arg=None, unit=None):
         self.name = name
         self.size = size
         self.plusargs = plusargs or []
         self.test_arg = test_arg or name
+        self.unit = unit
 
 
 def read_known_issues(path):
@@ -134,6 +141,30 @@ def build_verilator(build, size, extra, coverage, jobs):
     return folder / "Vtb_top" if code == 0 else None
 
 
+def build_verilator_unit(build, test, size, jobs, coverage):
+    filelist, top = test.unit
+    folder = build / f"verilator-{test.name}-{size}"
+    folder.mkdir(parents=True, exist_ok=True)
+    command = ["verilator"] + VERILATOR_FLAGS + ["--unroll-count", "1"]
+    if coverage:
+        command += ["--coverage-line", "--coverage-user"]
+    if size == "small":
+        command.append("+define+IMB_SMALL")
+    command += ["-f", filelist, "--top-module", top, "-Mdir", str(folder), "-o", f"V{top}",
+                "-j", str(jobs), "-MAKEFLAGS", VERILATOR_MAKEFLAGS]
+    code, seconds = run(command, folder / "build.log", timeout=3600)
+    print(f"build verilator {test.name} {size}: {'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)", flush=True)
+    return folder / f"V{top}" if code == 0 else None
+
+
+def write_unit_filelist(build, test):
+    folder = build / f"sim-{test.name}"
+    folder.mkdir(parents=True, exist_ok=True)
+    filelist = folder / "files.f"
+    filelist.write_text(f"-f {test.unit[0]}\n")
+    return filelist
+
+
 def write_sim_filelist(build, size, extra):
     folder = build / f"sim-{size}"
     folder.mkdir(parents=True, exist_ok=True)
@@ -163,7 +194,7 @@ def sim_command(template, filelist, test, seed, folder):
         options = os.environ["IMB_SIM_RANDOM_INIT"].replace("{seed}", str(seed))
     plusargs = " ".join(shlex.quote(arg) for arg in test_plusargs(test, seed))
     text = template.replace("{filelist}", shlex.quote(str(filelist)))
-    text = text.replace("{top}", TOP).replace("{seed}", str(seed)).replace("{build}", shlex.quote(str(folder)))
+    text = text.replace("{top}", test.unit[1] if test.unit else TOP).replace("{seed}", str(seed)).replace("{build}", shlex.quote(str(folder)))
     if "{options}" in text:
         text = text.replace("{options}", options)
     elif options:
@@ -172,8 +203,12 @@ def sim_command(template, filelist, test, seed, folder):
     return ["bash", "-c", text]
 
 
-def passed(code, log):
+def passed(code, log, unit=False):
     text = Path(log).read_text(errors="replace")
+    if unit:
+        lines = text.splitlines()
+        return code == 0 and any(line.startswith("PASS") for line in lines) \
+            and not any(line.startswith("FAIL") for line in lines)
     return code == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
 
 
@@ -207,6 +242,7 @@ def main():
     known = read_known_issues(Path(args.known_issues))
 
     tests = [Test(name, size) for name, size in TESTS]
+    tests += [Test(name, "small", unit=(filelist, top)) for name, filelist, top in UNIT_TESTS]
     if args.vectors:
         folder = Path(args.vectors).resolve()
         files = sorted(folder.glob("*.vec")) if folder.is_dir() else []
@@ -239,12 +275,18 @@ def main():
             if left:
                 print(f"verilator: {left} full-size tests not run (--verilator-size full runs them)")
             binaries = {}
-            for size in sorted({size for _, size in chosen}):
+            for size in sorted({size for test, size in chosen if not test.unit}):
                 binaries[size] = build_verilator(build, size, args.filelist, args.coverage, args.jobs)
                 if binaries[size] is None:
                     failures_to_build.append(f"verilator-{size}")
             for test, size in chosen:
-                runs.append(("verilator", size, test, binaries[size]))
+                if test.unit:
+                    binary = build_verilator_unit(build, test, size, args.jobs, args.coverage)
+                    if binary is None:
+                        failures_to_build.append(f"verilator-{test.name}")
+                    runs.append(("verilator", size, test, binary))
+                else:
+                    runs.append(("verilator", size, test, binaries[size]))
         elif simulator == "sim":
             template = os.environ.get("IMB_SIM_CMD")
             if not template:
@@ -252,7 +294,10 @@ def main():
                 failures_to_build.append("sim")
                 continue
             for test in tests:
-                runs.append(("sim", "full", test, write_sim_filelist(build, "full", args.filelist)))
+                if test.unit:
+                    runs.append(("sim", "full", test, write_unit_filelist(build, test)))
+                else:
+                    runs.append(("sim", "full", test, write_sim_filelist(build, "full", args.filelist)))
         else:
             parser.error(f"unknown simulator {simulator}")
 
@@ -275,7 +320,7 @@ def main():
         else:
             command = sim_command(os.environ["IMB_SIM_CMD"], target, test, args.seed, build / "logs")
         code, seconds = run(command, log, args.timeout)
-        return label, test, passed(code, log), seconds, log
+        return label, test, passed(code, log, bool(test.unit)), seconds, log
 
     started = time.time()
     results = []

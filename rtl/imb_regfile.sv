@@ -93,7 +93,7 @@ module imb_regfile
   logic                                  cmd_commit_bit;
   logic                                  cfg_fire;
   status_reg_t                           status_reg;
-  logic        [STAT_COUNTERS-1:0][31:0] stat_words;
+  logic        [(1<<STAT_INDEX_W)-1:0][31:0] stat_words;
   logic        [ STAT_INDEX_W-1:0]       stat_index;
   logic        [ HIST_INDEX_W-1:0]       hist_index;
 
@@ -131,6 +131,11 @@ module imb_regfile
   assign stat_words[3] = stats_regfile_snapshot_i.frame_errors;
   assign stat_words[4] = stats_regfile_snapshot_i.timeouts;
   assign stat_words[5] = stats_regfile_snapshot_i.tag_gaps;
+
+  // spare entries past the last counter read as zero
+  for (genvar index = STAT_COUNTERS; index < (1 << STAT_INDEX_W); index++) begin : g_stat_spare
+    assign stat_words[index] = '0;
+  end
   assign stat_index = paddr_i[2+:STAT_INDEX_W];
   assign hist_index = paddr_i[2+:HIST_INDEX_W];
 

@@ -1,0 +1,5 @@
+rtl/imb_pkg.sv
+rtl/imb_shifter.sv
+rtl/imb_shifter_net.sv
+dv/sva/imb_shifter_net_sva.sv
+dv/unit/shifter/tb_shifter.sv
