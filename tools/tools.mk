@@ -4,7 +4,7 @@
 ELAB_CMD = gatesyn lint --top imb_top --rules chip --no-latches
 
 # event-driven simulator: compile and run one test
-IMB_SIM_CMD ?= poppy sim -f {filelist} --top tb_top --seed {seed} {plusargs}
+IMB_SIM_CMD ?= poppy sim -f {filelist} --top {top} --seed {seed} {plusargs}
 export IMB_SIM_CMD
 
 # random two-state start of the design for the random-initial-state test
