@@ -40,6 +40,10 @@ module imb_confidence
   logic          [         NB_W-1:0]             walk_nb_q;
   logic                                          walk_bank_q;
   logic                                          walk_last;
+  logic                                          walk_issue;
+  logic          [        COL_W-1:0]             walk_issue_col;
+  logic                                          walk_issue_last;
+  logic                                          walk_issue_bank;
   logic          [LOGICAL_CNT_W-1:0]             pass_logicals_q;
   support_word_t                                 pass_lane_valid_q;
 
@@ -70,8 +74,22 @@ module imb_confidence
   logic          [     LOGICALS-1:0]             logical_loaded;
   mag_t          [     MIN_TREE-1:0]             loaded_min_s3;
 
-  // walk block-columns
+  // walk block-columns, the first in the start cycle
   assign walk_last = (NB_W'(walk_col_q) + 1'b1 >= walk_nb_q);
+
+  always_comb begin
+    if (core_conf_start_i.valid) begin
+      walk_issue = (core_conf_start_i.nb != '0);
+      walk_issue_col = '0;
+      walk_issue_last = (core_conf_start_i.nb <= NB_W'(1));
+      walk_issue_bank = core_conf_start_i.bank;
+    end else begin
+      walk_issue = walk_active_q;
+      walk_issue_col = walk_col_q;
+      walk_issue_last = walk_last;
+      walk_issue_bank = walk_bank_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,8 +100,8 @@ module imb_confidence
       pass_logicals_q <= '0;
     end else begin
       if (core_conf_start_i.valid) begin
-        walk_active_q <= (core_conf_start_i.nb != '0);
-        walk_col_q <= '0;
+        walk_active_q <= (core_conf_start_i.nb > NB_W'(1));
+        walk_col_q <= COL_W'(1);
         walk_nb_q <= core_conf_start_i.nb;
         walk_bank_q <= core_conf_start_i.bank;
         pass_logicals_q <= core_conf_start_i.logicals;
@@ -104,13 +122,13 @@ module imb_confidence
     end
   end
 
-  assign conf_core_post_col_o = walk_col_q;
+  assign conf_core_post_col_o = walk_issue_col;
 
   always_comb begin
     conf_store_support_req_o = '0;
-    conf_store_support_req_o.valid = walk_active_q;
-    conf_store_support_req_o.bank = walk_bank_q;
-    conf_store_support_req_o.col = walk_col_q;
+    conf_store_support_req_o.valid = walk_issue;
+    conf_store_support_req_o.bank = walk_issue_bank;
+    conf_store_support_req_o.col = walk_issue_col;
   end
 
   // register the posterior word to meet the support read
@@ -119,13 +137,13 @@ module imb_confidence
       conf_s1_valid_q <= 1'b0;
       conf_s1_last_q  <= 1'b0;
     end else begin
-      conf_s1_valid_q <= walk_active_q && !core_conf_start_i.valid;
-      conf_s1_last_q  <= walk_last;
+      conf_s1_valid_q <= walk_issue;
+      conf_s1_last_q  <= walk_issue_last;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (walk_active_q) begin
+    if (walk_issue) begin
       post_word_s1_q <= core_conf_post_word_i;
     end
   end

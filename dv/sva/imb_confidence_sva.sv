@@ -9,21 +9,29 @@ module imb_confidence_sva
     input post_word_t                       core_conf_post_word_i,
     input table_req_t                       conf_store_support_req_o,
     input logic         [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i,
-    input logic                             walk_active_q,
-    input logic         [        COL_W-1:0] walk_col_q,
     input logic         [         NB_W-1:0] walk_nb_q,
     input logic                             walk_bank_q,
     input logic         [LOGICAL_CNT_W-1:0] pass_logicals_q
 );
 
   // a result is due nb plus this many cycles after the start
-  localparam int unsigned PASS_LATENCY = 4;
+  localparam int unsigned PASS_LATENCY = 3;
   localparam int unsigned AGE_W = NB_W + 3;
 
   logic                     pass_open_q;
   logic [        AGE_W-1:0] pass_age_q;
   logic [        AGE_W-1:0] pass_due_q;
   logic [LOGICAL_CNT_W-1:0] pass_logicals_seen_q;
+  logic [         NB_W-1:0] issue_nb;
+  logic                     issue_bank;
+  logic [        COL_W-1:0] previous_col_q;
+
+  assign issue_nb   = core_conf_start_i.valid ? core_conf_start_i.nb : walk_nb_q;
+  assign issue_bank = core_conf_start_i.valid ? core_conf_start_i.bank : walk_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    previous_col_q <= conf_store_support_req_o.col;
+  end
 
   // pass reference timing
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -61,34 +69,30 @@ module imb_confidence_sva
   // column walk
   a_request_in_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conf_store_support_req_o.valid |-> pass_open_q);
+    conf_store_support_req_o.valid |-> pass_open_q || core_conf_start_i.valid);
 
   a_request_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     conf_store_support_req_o.valid
     |-> (conf_store_support_req_o.col == conf_core_post_col_o)
-        && (NB_W'(conf_store_support_req_o.col) < walk_nb_q)
-        && (conf_store_support_req_o.bank == walk_bank_q));
+        && (NB_W'(conf_store_support_req_o.col) < issue_nb)
+        && (conf_store_support_req_o.bank == issue_bank));
 
   a_walk_starts_at_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_conf_start_i.valid && (core_conf_start_i.nb != '0)
-    |=> conf_store_support_req_o.valid && (conf_store_support_req_o.col == '0));
+    |-> conf_store_support_req_o.valid && (conf_store_support_req_o.col == '0));
 
   a_walk_steps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conf_store_support_req_o.valid && !core_conf_start_i.valid
-    && (NB_W'(conf_store_support_req_o.col) + 1'b1 < walk_nb_q)
-    |=> conf_store_support_req_o.valid
-        && (conf_store_support_req_o.col == $past(
-      conf_store_support_req_o.col
-  ) + 1'b1));
+    conf_store_support_req_o.valid && (NB_W'(conf_store_support_req_o.col) + 1'b1 < issue_nb)
+    |=> core_conf_start_i.valid || (conf_store_support_req_o.valid
+        && (conf_store_support_req_o.col == previous_col_q + 1'b1)));
 
   a_walk_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conf_store_support_req_o.valid && !core_conf_start_i.valid
-    && (NB_W'(conf_store_support_req_o.col) + 1'b1 == walk_nb_q)
-    |=> !conf_store_support_req_o.valid);
+    conf_store_support_req_o.valid && (NB_W'(conf_store_support_req_o.col) + 1'b1 == issue_nb)
+    |=> core_conf_start_i.valid || !conf_store_support_req_o.valid);
 
   // result
   a_result_on_time :

@@ -27,28 +27,86 @@ module imb_decision_sva
     input logic [WINDOWS-1:0] deadline_expired
 );
 
-  decision_beat_t                             axis_beat;
-  decision_beat_t                             push_beat;
-  logic                                       push_eligible;
-  logic                                       token_decoded;
-  logic                                       axis_take;
-  logic           [WINDOWS-1:0]               window_close;
-  logic           [WINDOWS-1:0]               window_release;
-  logic           [WINDOWS-1:0][CYCLES_W-1:0] window_deadline;
+  decision_beat_t axis_beat;
+  decision_beat_t push_beat;
+  logic push_eligible;
+  logic token_decoded;
+  logic token_waiting;
+  logic axis_take;
+  logic axis_waiting;
+  logic [WINDOWS-1:0] window_close;
+  logic [WINDOWS-1:0] window_release;
+  logic [WINDOWS-1:0][CYCLES_W-1:0] window_deadline;
+
+  // values of the previous cycle
+  core_token_t previous_token_q;
+  logic previous_token_waiting_q;
+  logic [AXIS_DATA_W-1:0] previous_axis_data_q;
+  logic previous_axis_waiting_q;
+  logic [FIFO_COUNT_W-1:0] previous_fifo_count_q;
+  logic previous_push_only_q;
+  logic previous_fifo_full_q;
+  logic [WINDOWS-1:0] previous_running_q;
+  logic [WINDOWS-1:0] previous_expired_q;
+  logic [WINDOWS-1:0] previous_close_q;
+  logic [WINDOWS-1:0] previous_release_q;
+  logic [WINDOWS-1:0][CYCLES_W-1:0] previous_count_q;
+  logic [WINDOWS-1:0][CYCLES_W-1:0] previous_deadline_q;
 
   assign axis_beat = decision_beat_t'(m_axis_tdata_o);
   assign push_beat = decision_beat_t'(fifo_push_entry[ENTRY_W-2:0]);
   assign push_eligible = fifo_push_entry[ENTRY_W-1];
   assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
+  assign token_waiting = core_decision_token_valid_i && !decision_core_token_ready_o;
   assign axis_take = m_axis_tvalid_o && m_axis_tready_i;
+  assign axis_waiting = m_axis_tvalid_o && !m_axis_tready_i;
+
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      window_close[window] = ingest_decision_close_i.valid
+                             && (ingest_decision_close_i.window == WIN_W'(window));
+      window_release[window] = token_take && (core_decision_token_i.window == WIN_W'(window));
+      window_deadline[window] = store_cfg_i[deadline_bank_q[window]].deadline;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_token_q <= '0;
+      previous_token_waiting_q <= 1'b0;
+      previous_axis_data_q <= '0;
+      previous_axis_waiting_q <= 1'b0;
+      previous_fifo_count_q <= '0;
+      previous_push_only_q <= 1'b0;
+      previous_fifo_full_q <= 1'b0;
+      previous_running_q <= '0;
+      previous_expired_q <= '0;
+      previous_close_q <= '0;
+      previous_release_q <= '0;
+      previous_count_q <= '0;
+      previous_deadline_q <= '0;
+    end else begin
+      previous_token_q <= core_decision_token_i;
+      previous_token_waiting_q <= token_waiting;
+      previous_axis_data_q <= m_axis_tdata_o;
+      previous_axis_waiting_q <= axis_waiting;
+      previous_fifo_count_q <= fifo_count;
+      previous_push_only_q <= token_take && !axis_take;
+      previous_fifo_full_q <= fifo_full;
+      previous_running_q <= deadline_running_q;
+      previous_expired_q <= deadline_expired;
+      previous_close_q <= window_close;
+      previous_release_q <= window_release;
+      previous_count_q <= deadline_count_q;
+      previous_deadline_q <= window_deadline;
+    end
+  end
 
   // token handshake
   a_token_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_decision_token_valid_i && !decision_core_token_ready_o
-    |=> core_decision_token_valid_i && $stable(
-      core_decision_token_i
-  ));
+    previous_token_waiting_q
+    |-> core_decision_token_valid_i && (core_decision_token_i == previous_token_q));
 
   a_token_ready_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -86,15 +144,6 @@ module imb_decision_sva
         || (token_take && (core_decision_token_i.window == ingest_decision_close_i.window)));
 
   // deadline levels
-  always_comb begin
-    for (int window = 0; window < WINDOWS; window++) begin
-      window_close[window] = ingest_decision_close_i.valid
-                             && (ingest_decision_close_i.window == WIN_W'(window));
-      window_release[window] = token_take && (core_decision_token_i.window == WIN_W'(window));
-      window_deadline[window] = store_cfg_i[deadline_bank_q[window]].deadline;
-    end
-  end
-
   for (genvar window = 0; window < WINDOWS; window++) begin : g_window
     a_expired_needs_job :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -102,40 +151,34 @@ module imb_decision_sva
 
     a_expired_holds :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      deadline_expired[window] && !window_close[window] && !window_release[window]
-      |=> deadline_expired[window]);
+      previous_expired_q[window] && !previous_close_q[window] && !previous_release_q[window]
+      |-> deadline_expired[window]);
 
     a_close_restarts :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_close[window] |=> deadline_running_q[window] && (deadline_count_q[window] == '0));
+      previous_close_q[window] |-> deadline_running_q[window] && (deadline_count_q[window] == '0));
 
     a_release_stops :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      window_release[window] && !window_close[window] |=> !deadline_running_q[window]);
+      previous_release_q[window] && !previous_close_q[window] |-> !deadline_running_q[window]);
 
     a_count_held_when_full :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fifo_full && !window_close[window] && !window_release[window] |=> $stable(
-        deadline_count_q[window]
-    ));
+      previous_fifo_full_q && !previous_close_q[window] && !previous_release_q[window]
+      |-> (deadline_count_q[window] == previous_count_q[window]));
 
     a_count_advances :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      deadline_running_q[window] && !fifo_full && !window_close[window] && !window_release[window]
-      && (deadline_count_q[window] != '1)
-      |=> deadline_count_q[window] == $past(
-        deadline_count_q[window]
-    ) + 1'b1);
+      previous_running_q[window] && !previous_fifo_full_q
+      && !previous_close_q[window] && !previous_release_q[window]
+      && (previous_count_q[window] != '1)
+      |-> (deadline_count_q[window] == previous_count_q[window] + 1'b1));
 
     // the bank of a running job must keep its deadline
     a_deadline_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) deadline_running_q[window] && $past(
-        deadline_running_q[window]
-    ) && !$past(
-        window_close[window]
-    ) |-> $stable(
-        window_deadline[window]
-    ));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deadline_running_q[window] && previous_running_q[window] && !previous_close_q[window]
+      |-> (window_deadline[window] == previous_deadline_q[window]));
 
     c_expired_token :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -144,31 +187,6 @@ module imb_decision_sva
     c_expired_while_full :
     cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_full && deadline_expired[window]);
   end
-
-  // decision stream
-  a_axis_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
-      m_axis_tdata_o
-  ));
-
-  a_axis_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tlast_o);
-
-  a_axis_reserved_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o |-> (axis_beat.reserved == '0) && (axis_beat.status != 2'd3)
-                        && (axis_beat.iterations <= 6'(ITER_CAP_MAX)));
-
-  a_axis_not_decoded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && (axis_beat.status != 2'(STATUS_DECODED))
-    |-> !axis_beat.accept && !axis_beat.converged && (axis_beat.iterations == '0)
-        && (axis_beat.confidence == '0) && (axis_beat.correction == '0));
-
-  a_axis_accept_converged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && axis_beat.accept |-> axis_beat.converged);
 
   // accept rule at the push
   a_eligible_rule :
@@ -188,9 +206,30 @@ module imb_decision_sva
 
   a_push_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    token_take && !axis_take |=> fifo_count == $past(
-      fifo_count
-  ) + 1'b1);
+    previous_push_only_q |-> (fifo_count == previous_fifo_count_q + 1'b1));
+
+  // decision stream
+  a_axis_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    previous_axis_waiting_q |-> m_axis_tvalid_o && (m_axis_tdata_o == previous_axis_data_q));
+
+  a_axis_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tlast_o);
+
+  a_axis_reserved_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o |-> (axis_beat.reserved == '0) && (axis_beat.status != 2'd3)
+                        && (axis_beat.iterations <= 6'(ITER_CAP_MAX)));
+
+  a_axis_not_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && (axis_beat.status != 2'(STATUS_DECODED))
+    |-> !axis_beat.accept && !axis_beat.converged && (axis_beat.iterations == '0)
+        && (axis_beat.confidence == '0) && (axis_beat.correction == '0));
+
+  a_axis_accept_converged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && axis_beat.accept |-> axis_beat.converged);
 
   a_stats_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,9 +14,25 @@ module imb_stats_sva
 
   localparam int unsigned SUM_W = 32 + $clog2(HIST_BINS) + 1;
 
+  // counter order of the snapshot registers
+  localparam int unsigned DECISIONS = 0;
+  localparam int unsigned ACCEPTS = 1;
+  localparam int unsigned CONVERGED = 2;
+  localparam int unsigned FRAME_ERRORS = 3;
+  localparam int unsigned TIMEOUTS = 4;
+  localparam int unsigned TAG_GAPS = 5;
+
   logic [SUM_W-1:0] hist_sum;
   logic [SUM_W-1:0] error_sum;
-  logic             decisions_saturated;
+  logic decisions_saturated;
+  logic [STAT_COUNTERS-1:0][31:0] previous_count_q;
+  logic [HIST_BINS-1:0][31:0] previous_hist_q;
+  logic previous_clear_q;
+  logic previous_snapshot_q;
+  logic [STAT_COUNTERS-1:0] event_increment;
+  logic [STAT_COUNTERS-1:0] previous_increment_q;
+  logic [HIST_BINS-1:0] previous_bin_q;
+  stats_snapshot_t previous_output_q;
 
   always_comb begin
     hist_sum = '0;
@@ -25,107 +41,103 @@ module imb_stats_sva
     end
   end
 
-  assign error_sum = SUM_W'(live_count_q[3]) + SUM_W'(live_count_q[4]);
-  assign decisions_saturated = (live_count_q[0] == '1);
+  assign error_sum = SUM_W'(live_count_q[FRAME_ERRORS]) + SUM_W'(live_count_q[TIMEOUTS]);
+  assign decisions_saturated = (live_count_q[DECISIONS] == '1);
+
+  always_comb begin
+    event_increment = '0;
+    if (decision_stats_event_i.valid) begin
+      event_increment[DECISIONS] = 1'b1;
+      event_increment[ACCEPTS] = decision_stats_event_i.beat.accept;
+      event_increment[CONVERGED] = decision_stats_event_i.beat.converged;
+      event_increment[FRAME_ERRORS] = (decision_stats_event_i.beat.status == 2'd1);
+      event_increment[TIMEOUTS] = (decision_stats_event_i.beat.status == 2'd2);
+    end
+    event_increment[TAG_GAPS] = ingest_stats_event_i.tag_gap;
+  end
+
+  // values of the previous cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_count_q <= '0;
+      previous_hist_q <= '0;
+      previous_clear_q <= 1'b0;
+      previous_snapshot_q <= 1'b0;
+      previous_increment_q <= '0;
+      previous_bin_q <= '0;
+      previous_output_q <= '0;
+    end else begin
+      previous_output_q <= stats_regfile_snapshot_o;
+      previous_count_q <= live_count_q;
+      previous_hist_q <= live_hist_q;
+      previous_clear_q <= regfile_stats_clear_i;
+      previous_snapshot_q <= regfile_stats_snapshot_i;
+      previous_increment_q <= event_increment;
+      previous_bin_q <= '0;
+      if (decision_stats_event_i.valid && decision_stats_event_i.hist_eligible) begin
+        previous_bin_q[decision_stats_event_i.beat.confidence[CONF_W-1:CONF_W-4]] <= 1'b1;
+      end
+    end
+  end
 
   // snapshot
   a_snapshot_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !regfile_stats_snapshot_i |=> $stable(
-      stats_regfile_snapshot_o
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !previous_snapshot_q |-> (stats_regfile_snapshot_o == previous_output_q));
 
   a_snapshot_copies :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    regfile_stats_snapshot_i
-    |=> (stats_regfile_snapshot_o.decisions == $past(
-      live_count_q[0]
-  )) && (stats_regfile_snapshot_o.accepts == $past(
-      live_count_q[1]
-  )) && (stats_regfile_snapshot_o.converged == $past(
-      live_count_q[2]
-  )) && (stats_regfile_snapshot_o.frame_errors == $past(
-      live_count_q[3]
-  )) && (stats_regfile_snapshot_o.timeouts == $past(
-      live_count_q[4]
-  )) && (stats_regfile_snapshot_o.tag_gaps == $past(
-      live_count_q[5]
-  )) && (stats_regfile_snapshot_o.hist == $past(
-      live_hist_q
-  )));
+    previous_snapshot_q
+    |-> (stats_regfile_snapshot_o.decisions == previous_count_q[DECISIONS])
+        && (stats_regfile_snapshot_o.accepts == previous_count_q[ACCEPTS])
+        && (stats_regfile_snapshot_o.converged == previous_count_q[CONVERGED])
+        && (stats_regfile_snapshot_o.frame_errors == previous_count_q[FRAME_ERRORS])
+        && (stats_regfile_snapshot_o.timeouts == previous_count_q[TIMEOUTS])
+        && (stats_regfile_snapshot_o.tag_gaps == previous_count_q[TAG_GAPS])
+        && (stats_regfile_snapshot_o.hist == previous_hist_q));
 
   // clear
   a_clear_zeroes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    regfile_stats_clear_i |=> (live_count_q == '0) && (live_hist_q == '0));
+    previous_clear_q |-> (live_count_q == '0) && (live_hist_q == '0));
 
   // counting
   for (genvar index = 0; index < STAT_COUNTERS; index++) begin : g_count
     a_count_step :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !regfile_stats_clear_i
-      |=> (live_count_q[index] == $past(
-        live_count_q[index]
-    )) || (live_count_q[index] == $past(
-        live_count_q[index]
-    ) + 1'b1));
-
-    a_count_saturates :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !regfile_stats_clear_i && (live_count_q[index] == '1) |=> live_count_q[index] == '1);
+      !previous_clear_q
+      |-> (live_count_q[index] == previous_count_q[index]
+          + 32'(previous_increment_q[index] && (previous_count_q[index] != '1))));
   end
 
   for (genvar bin = 0; bin < HIST_BINS; bin++) begin : g_hist
     a_hist_step :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !regfile_stats_clear_i
-      |=> (live_hist_q[bin] == $past(
-        live_hist_q[bin]
-    )) || (live_hist_q[bin] == $past(
-        live_hist_q[bin]
-    ) + 1'b1));
-
-    a_hist_bin :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !regfile_stats_clear_i && (live_hist_q[bin] != '1)
-      && decision_stats_event_i.valid && decision_stats_event_i.hist_eligible
-      && (decision_stats_event_i.beat.confidence[CONF_W-1:CONF_W-4] == 4'(bin))
-      |=> live_hist_q[bin] == $past(
-        live_hist_q[bin]
-    ) + 1'b1);
+      !previous_clear_q
+      |-> (live_hist_q[bin] == previous_hist_q[bin]
+          + 32'(previous_bin_q[bin] && (previous_hist_q[bin] != '1))));
   end
-
-  a_decision_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    decision_stats_event_i.valid && !regfile_stats_clear_i && !decisions_saturated
-    |=> live_count_q[0] == $past(
-      live_count_q[0]
-  ) + 1'b1);
-
-  a_tag_gap_counted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ingest_stats_event_i.tag_gap && !regfile_stats_clear_i && (live_count_q[5] != '1)
-    |=> live_count_q[5] == $past(
-      live_count_q[5]
-  ) + 1'b1);
 
   // counter invariants below saturation
   a_accepts_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_count_q[1] <= live_count_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_count_q[ACCEPTS] <= live_count_q[DECISIONS]);
 
   a_converged_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) live_count_q[2] <= live_count_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_count_q[CONVERGED] <= live_count_q[DECISIONS]);
 
   a_errors_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !decisions_saturated |-> error_sum <= SUM_W'(live_count_q[0]));
+    !decisions_saturated |-> error_sum <= SUM_W'(live_count_q[DECISIONS]));
 
   a_hist_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !decisions_saturated |-> hist_sum <= SUM_W'(live_count_q[2]));
+    !decisions_saturated |-> hist_sum <= SUM_W'(live_count_q[CONVERGED]));
 
   c_snapshot_and_clear :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    regfile_stats_snapshot_i && regfile_stats_clear_i && (live_count_q[0] != '0));
+    regfile_stats_snapshot_i && regfile_stats_clear_i && (live_count_q[DECISIONS] != '0));
 
   c_clear_drops_event :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
