@@ -57,8 +57,8 @@ module imb_posterior
 
   assign post_conf_word_o = (conf_post_col_i < COL_W'(NB_MAX)) ? post_q[conf_post_col_i] : '0;
 
-  // Clamp -128 on the way in so that every stored lane stays symmetric and
-  // the write-back adder never sees a value outside its range.
+  // Clamp -128 on the way in, so the stored range holds even when a prior
+  // reaches the port unclamped.
   for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_init_lane
     assign init_word[lane] = (core_post_init_word_i[lane] == POST_NEG_FULL)
                            ? POST_MIN
