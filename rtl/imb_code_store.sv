@@ -28,6 +28,7 @@ module imb_code_store
 );
 
   localparam int unsigned JOB_COUNT_W = $clog2(WINDOWS + 1) + 1;
+  localparam int unsigned CERR_W = $bits(store_regfile_status_o.error_code);
   localparam int unsigned LLR_LANES_PER_WORD = APB_DATA_W / LLR_W;
   localparam int unsigned LLR_WORDS = (Z_MAX + LLR_LANES_PER_WORD - 1) / LLR_LANES_PER_WORD;
   localparam int unsigned SUPPORT_HALVES = (Z_MAX + APB_DATA_W - 1) / APB_DATA_W;
@@ -135,7 +136,7 @@ module imb_code_store
   logic                                                 configured_q;
   logic                                                 commit_done_q;
   logic                                                 commit_error_q;
-  logic            [              7:0]                  error_code_q;
+  logic            [       CERR_W-1:0]                  error_code_q;
   logic                                                 table_done_q;
 
   logic                                                 shadow_bank;
@@ -144,12 +145,13 @@ module imb_code_store
   logic                                                 commit_busy;
   logic                                                 commit_start;
   logic                                                 check_done;
-  logic            [              7:0]                  check_error;
+  logic            [       CERR_W-1:0]                  check_error;
   logic                                                 commit_switch;
   logic                                                 drain_done;
   logic                                                 flop_copy;
   logic                                                 copy_done;
   logic            [        BANKS-1:0]                  bank_write_en;
+  logic            [        BANKS-1:0]                  bank_written_q;
   logic            [        BANKS-1:0]                  bank_bind;
   logic            [        BANKS-1:0]                  bank_release;
   bank_cfg_t                                            bank_write_cfg;
@@ -252,7 +254,7 @@ module imb_code_store
     end
   end
 
-  // Slots are picked by comparing indices because slots 12 to 15 and rows past MB_MAX have no flops.
+  // Slots are picked by index compare, as slots 12 to 15 and rows past MB_MAX have no flops.
   always_comb begin
     slot_selected = '0;
     for (int row = 0; row < MB_MAX; row++) begin
@@ -373,12 +375,21 @@ module imb_code_store
       end
     end
 
+    // The job time follows its bank a cycle late, which keeps the multiplier off the write path.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_written_q[bank] <= 1'b0;
+      end else begin
+        bank_written_q[bank] <= bank_write_en[bank];
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         job_cycles_q[bank] <= JOB_CYCLES_RESET;
-      end else if (bank_write_en[bank]) begin
-        job_cycles_q[bank] <= job_cycles(bank_write_cfg.geometry.mb, bank_write_cfg.geometry.nb,
-                                         bank_write_cfg.iter_cap);
+      end else if (bank_written_q[bank]) begin
+        job_cycles_q[bank] <=
+            job_cycles(cfg_q[bank].geometry.mb, cfg_q[bank].geometry.nb, cfg_q[bank].iter_cap);
       end
     end
 
@@ -404,7 +415,9 @@ module imb_code_store
   assign flop_copy = drain_done;
   assign copy_done = (commit_state_q == COMMIT_COPY) && !llr_copy_busy && !support_copy_busy;
 
-  imb_commit_check u_commit_check (
+  imb_commit_check #(
+      .CERR_W(CERR_W)
+  ) u_commit_check (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .store_check_start_i   (commit_start),
@@ -575,7 +588,7 @@ module imb_code_store
       .rdata_o(support_ram_rdata)
   );
 
-  // table access answers in the cycle after its ram cycle
+  // table access answers in the cycle after its RAM cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_done_q <= 1'b0;

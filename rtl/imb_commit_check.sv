@@ -1,6 +1,8 @@
 module imb_commit_check
   import imb_pkg::*;
-(
+#(
+    parameter int unsigned CERR_W = 8
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           store_check_start_i,
@@ -10,13 +12,14 @@ module imb_commit_check
     input  logic       [       ITER_W-1:0] store_check_iter_cap_i,
     input  logic       [LOGICAL_CNT_W-1:0] store_check_logicals_i,
     output logic                           check_store_done_o,
-    output logic       [              7:0] check_store_error_o
+    output logic       [       CERR_W-1:0] check_store_error_o
 );
 
   localparam int unsigned COLS = 1 << COL_W;
   localparam int unsigned WEIGHT_W = $clog2(COL_WEIGHT_MAX + 2);
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned WEIGHT_SUM_W = (WEIGHT_W > SLOT_COUNT_W) ? WEIGHT_W + 1 : SLOT_COUNT_W + 1;
+  localparam int unsigned WEIGHT_SUM_W =
+      (WEIGHT_W > SLOT_COUNT_W) ? WEIGHT_W + 1 : SLOT_COUNT_W + 1;
   localparam int unsigned STEP_W = $clog2(MB_MAX + 1);
   localparam int unsigned FRAMING_W = 2 * MB_W;
   localparam logic [WEIGHT_W-1:0] WEIGHT_SAT = '1;
@@ -38,7 +41,7 @@ module imb_commit_check
   logic                                       shift_error_q;
   logic         [     COLS-1:0][WEIGHT_W-1:0] weight_q;
   logic                                       done_q;
-  logic         [          7:0]               error_q;
+  logic         [   CERR_W-1:0]               error_q;
 
   logic                                       walk_last;
   logic                                       row_load;
@@ -51,7 +54,7 @@ module imb_commit_check
   logic                                       framing_error;
   logic                                       iter_cap_error;
   logic                                       decode_error;
-  logic         [          7:0]               error_d;
+  logic         [   CERR_W-1:0]               error_d;
   logic         [FRAMING_W-1:0]               framing_beats;
   geometry_t                                  geometry;
 

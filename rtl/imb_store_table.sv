@@ -22,7 +22,7 @@ module imb_store_table
     input  logic [       WIDTH-1:0] store_table_wmask_i,
     output logic                    table_store_grant_o,
 
-    // ram port
+    // RAM port
     output logic                    table_ram_req_o,
     output logic                    table_ram_we_o,
     output logic [TABLE_ADDR_W-1:0] table_ram_addr_o,
@@ -88,7 +88,7 @@ module imb_store_table
     end
   end
 
-  // A read by another requester in the cycle after the copy's read replaces the ram output, so the row is held here.
+  // Another read right after the copy's read replaces the RAM output, so the row is held here.
   always_ff @(posedge clk_i) begin
     if (copy_hold) begin
       copy_data_q <= ram_table_rdata_i;
