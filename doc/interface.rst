@@ -12,7 +12,8 @@ Parameters
 ----------
 
 The full build and the reduced build used for proofs differ only in the package limits below. The register map and
-the stream layouts are the same in both.
+the stream layouts are the same in both. In the reduced build the geometry fields are held at the widths the
+reduced limits need, so a larger value written there is truncated.
 
 .. list-table::
    :header-rows: 1
@@ -418,7 +419,8 @@ with floating point on the bivariate-bicycle test code (``make compare``), becau
 Error responses
 ~~~~~~~~~~~~~~~
 
-``pslverr_o`` is asserted, and the access changes nothing, for an address outside the map, a write to a read-only
+``pslverr_o`` is asserted, and the access changes nothing, for an address outside the map, an address that is not
+word-aligned, a write to a read-only
 register, any configuration write while a commit is busy, and a write to CMD with the commit bit set while a commit
 is busy (none of that write's bits act then). Reads of unmapped addresses return 0.
 
@@ -439,8 +441,11 @@ which software edits through the configuration addresses. After reset bank 0 is 
    configuration again, so software can edit it field by field.
 5. ``STATUS.busy`` clears and ``IRQ_STATUS.commit_done`` is set.
 
-The copy needs 2 NB_MAX + 2 cycles when the decoder leaves the table RAMs idle, and every cycle in which the decoder
-reads a table delays it by one. While a commit is busy, configuration writes and a second commit are refused with
+The commit check takes MB_MAX + 3 cycles, so a good commit makes the new bank active MB_MAX + 4 cycles (12 at full
+size) after the CMD write completes. The copy needs 2 NB_MAX + 2 cycles (50 at full size) when the table RAMs are
+otherwise idle. Every cycle in which the decoder reads a table, and every APB table read served during the copy,
+delays it by one. A good commit with no job in flight and idle tables is busy for MB_MAX + 2 NB_MAX + 5 cycles (61 at
+full size). While a commit is busy, configuration writes and a second commit are refused with
 ``pslverr_o``. Configuration reads are served and return the shadow bank, which during the copy may be partly
 updated. Control, status, interrupt and statistics registers are never locked.
 
@@ -497,8 +502,8 @@ Concurrent requests
    * - APB table access and a decoder table read in the same cycle
      - The decoder wins. The APB access waits with ``pready_o`` low and completes in the next idle RAM cycle.
    * - APB table access and the commit copy
-     - A table write is refused while a commit is busy. A read is served in an idle cycle, in either order with the
-       copy.
+     - A table write is refused while a commit is busy. A read is served before the copy's next RAM cycle, which
+       delays the copy by one cycle.
    * - Commit taking effect and a job's first beat in the same cycle
      - The job binds to the bank that was active in that cycle, which is the old bank.
    * - Flush and a beat in the same cycle
