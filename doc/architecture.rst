@@ -263,6 +263,16 @@ Memories
      - flops
      - one beat written per cycle, read by layer
 
+Area budget
+-----------
+
+The full-size design was synthesized with the SRAM macros at the slow corner (1.08 V, 125 C) of SG13G2 against the
+64 MHz clock (``make synth``). Synthesis reports 1,086,651 cells, 53,842 of them registers, and an area of 13.79 mm2,
+and estimates that the clock is met with 0.08 ns to spare after layout effects. The latest path runs from the APB
+address to the read data. Separate synthesis runs of the units put the posterior unit with the shifter network at
+about 616,000 cells and the check-node array at about 311,000, so the instance is far larger than the planning
+figure of 400,000 cells, although its area is within the planned 10 to 15 mm2. No layout has been run.
+
 Latency budget
 --------------
 

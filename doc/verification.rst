@@ -1,0 +1,189 @@
+Verification
+============
+
+The block is verified against one transaction-level reference model, written from the interface and architecture
+specifications without reference to the RTL. Expected values come from that model, from the independent behavioural
+models in the unit testbenches, or from rules of the specification that a testbench checks directly. The RTL is
+never used to produce an expected value.
+
+Reference model and test codes
+------------------------------
+
+The model (dv/model) is a bit-exact NumPy description of the whole block: register map and both banks, commit
+checks, stream framing and every error rule, detector formation, the layer scheduler with its pipeline depth and the
+stale reads that follow from it, the check-node arithmetic, convergence with the speculative iteration and the
+check-only sweep, the confidence pass, the decision and the statistics. A floating-point decoder with the same
+schedule serves the number-format comparison. The model is checked by its own pytest suite, which compares the
+vectorized decoder with a frame-at-a-time decoder and with hand-worked cases.
+
+.. list-table:: Test codes, built with galois at test time
+   :header-rows: 1
+
+   * - Name
+     - Code
+     - Geometry
+     - Use
+   * - bb144
+     - bivariate-bicycle [[144,12,12]] with measurement-error columns
+     - MB 6, NB 18, Z 12
+     - comparison, replay tests
+   * - bb90_r2
+     - bivariate-bicycle [[90,8,10]], window of two rounds
+     - MB 6, NB 18, Z 15
+     - comparison, replay tests
+   * - hgp16
+     - hypergraph product of a quasi-cyclic cycle code and a repetition code
+     - MB 8, NB 24, Z 16
+     - comparison, replay tests
+   * - random full size
+     - random code with 12 circulants per block-row
+     - MB 8, NB 24, Z 64
+     - latency, throughput, full-size replay
+   * - small codes
+     - random codes
+     - Z 2 to 4, 2 or 3 block-rows
+     - unit and reduced-build runs
+
+The builder asserts that every logical support commutes with the stabilizers of the other type and is independent of
+the checks.
+
+Number-format comparison
+------------------------
+
+``make compare`` decodes 20,000 random error patterns at three physical error rates per code with the fixed-point and
+the floating-point decoders (largest prior 14 units, normalization 14/16, D = 4, cap 32, threshold 8) and gates the
+accepted-frame logical failure rate and the acceptance rate at 10% relative. The target is met at every gated point.
+The run took 21 minutes on a loaded 8-core machine and is not part of CI.
+
+.. list-table:: Gated points (``make compare``)
+   :header-rows: 1
+
+   * - Code
+     - p
+     - Acceptance difference
+     - Failure rate, fixed
+     - Failure rate, float
+     - Failure difference
+   * - bb144
+     - 0.03
+     - +0.5%
+     - 4.80e-3
+     - 4.89e-3
+     - -1.9%
+   * - bb144
+     - 0.04
+     - -0.1%
+     - 1.15e-2
+     - 1.28e-2
+     - -9.9%
+   * - bb144
+     - 0.05
+     - +0.2%
+     - 2.58e-2
+     - 2.73e-2
+     - -5.7%
+   * - hgp16
+     - 0.01
+     - -1.1%
+     - 5.47e-3
+     - 5.65e-3
+     - -3.1%
+   * - hgp16
+     - 0.015
+     - -2.1%
+     - 1.22e-2
+     - 1.24e-2
+     - -1.4%
+   * - hgp16
+     - 0.02
+     - -3.3%
+     - 2.51e-2
+     - 2.52e-2
+     - -0.2%
+
+The bb144 point at p = 0.04 is within the target by 0.1%. At normalization 12/16 the same comparison misses the
+target on bb144 (failure rate -33% at p = 0.04 and -35% at p = 0.05), so the reset value of the factor is 14/16. The
+error rates were moved up after a first run at lower rates, where 5 to 25 failures per point could not resolve a 10%
+difference. bb90_r2 is reported but not gated, for the same reason at p = 0.01. The run also sweeps the prior scale
+(largest prior 12, 14 and 16) and the factor (10 to 14), and reports converged frames and mean iterations at D = 4
+and D = 1 (bb144 at p = 0.04: 12,161 and 12,453 converged, 6.69 and 4.13 mean iterations).
+
+Testbenches
+-----------
+
+The top-level testbench (dv/tb) drives APB with a bus-functional master, the syndrome stream with an aggregator model
+that inserts random gaps, and takes decisions with a factory-sequencer model that applies random or scripted
+backpressure. A scoreboard compares every decision beat bit for bit and in order, and a cycle watchdog fails a test
+that stops making progress. The same testbench runs in the event-driven simulator and in Verilator. Two unit
+testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their own.
+
+.. list-table:: Tests run by ``make test``
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``replay_*``
+     - one per model vector file: zero syndrome, trapping set, threshold equal and one below, outcome map, zero
+       logicals, code switch with a job in flight, framing errors at one and eight rounds, commit errors, register
+       map, random jobs on bb144, bb90_r2 and hgp16, convergence at iterations 1 to 6, self-hazard codes of one and
+       two block-rows, small codes, full size, and the check-only sweep at caps 1 and 2
+   * - ``smoke``
+     - random traffic, gaps and backpressure, a code switch, statistics, histogram and interrupts
+   * - ``random_init``
+     - as ``smoke``, from a random initial state of the design
+   * - ``latency``
+     - full size, 32 iterations, non-converging jobs every 512 cycles, worst latency against 448 cycles
+   * - ``throughput``
+     - full size, 8-round jobs at one beat per 64 cycles, no aggregator stall, one job every 512 cycles
+   * - ``backpressure``
+     - decision stream stalled for 2,000 and 2,500 cycles while syndromes arrive, nothing lost, no timeout, the late
+       job after the stall decoded
+   * - ``deadline``
+     - deadlines around the job bound with an idle decoder, then a sweep of deadlines with bursts, every job decided
+       once, in order and in time
+   * - ``late_arrival``
+     - a round-0 beat with a new tag while both windows are taken is held, not lost
+   * - ``framing``
+     - framing rules a to e, discard, a lost last beat
+   * - ``reset``
+     - five resets at random points in traffic, an APB access and a beat in the first cycle after reset
+   * - ``flush``, ``disable_commit``, ``commit_stall``
+     - flush of a partial job, enable cleared in mid-job then a commit, commit while the aggregator is stalled
+   * - ``resync``
+     - configuration writes and a second commit refused during drain and copy, shadow equal to the active bank after
+   * - ``table_access``
+     - APB table access during decoding waits and returns the right data
+   * - ``timeout``
+     - expiry while decoding, swept across the end of the job, and while queued (the expired level is forced at the
+       top level, see the known issues)
+   * - ``unit_shifter``
+     - every lifting size and shift, forward and inverse, lanes above Z zero, the stage-2 register
+   * - ``unit_cn_array``
+     - ties, equal inputs, zero and saturated Q, normalization for every factor, missing minima, inactive slots and
+       lanes, random layers with the stored state
+
+Every test runs in the event-driven simulator. Verilator builds only the reduced configuration and the unit
+testbenches in CI, because a full-size Verilator build takes 15 minutes or more on the CI machine, so the full-size
+tests and most replays run in the event-driven simulator alone.
+
+Assertions
+----------
+
+Every unit has a bound checker in dv/sva (bound by dv/sva/imb_bind.sv), active in every test: APB4 and AXI4-Stream
+protocol on the ports, FIFO and RAM wrapper rules, the scheduler's self-hazard rule, no write-back of a squashed
+layer, one token per window, converged only when the final hard decision reproduces the syndrome, configuration of a
+bank with a job in flight never changing, and the unit invariants listed in each checker.
+
+Planted faults
+--------------
+
+``make mutants`` applies each row of dv/mutants/mutants.tsv (30 one-line faults drawn once with shuf, 15 in control
+logic and 15 in data paths, at least one of each per unit) to a copy of the tree and runs the tests named in its row
+until one fails. These are deliberate test bugs and never part of the design. A build error or a wall-clock time-out
+is no kill. The rows of the units listed in dv/mutants/enabled_units.txt run in CI.
+
+Not yet run
+-----------
+
+Line and branch coverage of the whole testbench, the full set of SymbiYosys proofs, gate-level simulation, layout and
+equivalence are not part of this release. Their status is kept in dv/known_issues.txt.

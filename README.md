@@ -1,0 +1,81 @@
+# Imandra-BPD
+
+Imandra-BPD is a bounded-latency syndrome decoder and magic-state acceptance controller for one distillation factory.
+It runs layered normalized min-sum belief propagation on run-time loaded quasi-cyclic codes of up to 512 checks and
+1,536 columns for up to 32 iterations, and for every syndrome window it issues an accept or reject decision with a
+logical Pauli-frame correction, a convergence flag, an iteration count and a confidence metric.
+
+```
+ s_axis --> ingest --> window 0/1 ---------------------+            +--> decision --> out FIFO --> m_axis
+              |  framing, tag and round checks,        |            |       ^
+              |  detector XOR, bank binding            v            |       |
+              |                                 decoder core -------+   statistics
+  APB --> register file <--> code store (2 banks)      |
+                              geometry, slots,         |
+                              LLR and support tables   |
+                                                       v
+               layer scheduler --> posteriors --> 12 forward shifters --> 64 check processors
+                                      ^                                    + check state
+                                      +---------- 12 inverse shifters <----+
+                                      |
+                                      +--> convergence, confidence pass
+```
+
+## Features
+
+- Quasi-cyclic codes of 1 to 8 block-rows, 1 to 24 block-columns and lifting size 2 to 64, up to 12 circulants per
+  block-row and 6 per block-column, loaded over APB into one of two configuration banks and switched between jobs
+  without disturbing a job in flight.
+- 64-bit AXI4-Stream syndrome input with tag and round checks, detector formation by XOR of consecutive rounds, two
+  window buffers so that ingest overlaps decoding, and frame-error recovery that never loses the next good job.
+- Layered min-sum with a four-stage pipeline (one layer per cycle, 12 slots in parallel), 8-bit saturating posteriors,
+  6-bit messages with a programmable normalization factor and a per-column prior table.
+- Exact convergence detection, iteration-zero decisions for clean windows, a check-only sweep after the iteration
+  cap, and a confidence pass over up to 16 logical supports.
+- Accept rule on the corrected distillation outcomes, convergence and a confidence threshold, in-order decisions
+  with a per-window deadline, and an admission rule that keeps the latency bound after output backpressure.
+- Statistics counters and a 16-bin confidence histogram with atomic snapshot, interrupts, and a C register header
+  (sw/imb_regs.h).
+
+The interface is specified in doc/interface.rst and the microarchitecture in doc/architecture.rst.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Worst-case decision latency at full size, 32 iterations, jobs every 512 cycles | 448 cycles | 319 cycles | `make test` (test `latency`) |
+| Job period with ingest overlapping decode, 8-round jobs | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `throughput`) |
+| Iteration length at full size | 12 cycles | 8 cycles | `make test` (test `latency`) |
+| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 0.08 ns to spare | `make synth` |
+| Cells and area at full size | none stated | 1,086,651 cells, 53,842 registers, 13.79 mm2 | `make synth` |
+| Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
+
+The comparison figures are given in doc/verification.rst. The timing figure is the synthesis tool's estimate; layout,
+equivalence and gate-level simulation have not been run.
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| rtl/ | SystemVerilog RTL, file lists (`imb.f` full build, `imb_small.f` reduced build for proofs), lint waivers |
+| dv/ | reference model and test codes (model/), top-level testbench (tb/), unit testbenches (unit/), bound checkers (sva/), planted faults (mutants/), proofs (formal/) |
+| doc/ | interface and architecture specifications, verification plan, design review |
+| sw/ | C register header |
+| syn/ | synthesis constraints |
+| tools/ | commands and versions of the team's synthesis, layout, simulation and equivalence tools |
+
+## Building and testing
+
+The CI entry point is `.ci/run`, which installs the Python packages it needs and then runs
+
+```
+make lint elab test mutants
+```
+
+`make lint` runs Verilator with `-Wall` and slang on the full and the reduced build, `make elab` runs the
+synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
+self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
+small-build tests in Verilator, and `make mutants` runs the planted faults of the units listed in
+dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
+
+Known issues, missed targets and features not yet built are listed in dv/known_issues.txt.
