@@ -20,22 +20,23 @@ those of the top-level testbench (``make test``) unless stated otherwise.
      - high
      - Each window drives an expired level into the decoder, which alone ends jobs. Only the job of an expired window
        is squashed, a token completed in the expiry cycle is a normal result, and every window yields one token.
-     - ``deadline`` (expiry while queued, while decoding and at completion), one-token assertion in the decoder
-       checker
+     - ``timeout`` (expiry while queued, while decoding and swept across completion), ``deadline``, one-token
+       assertion in the decoder checker
    * - L2
      - A job that loses its last beat upstream makes ingest discard the next good job as well, so the sequencer pairs
        later verdicts with the wrong attempts.
      - high
      - A beat with round index 0 and a new tag always starts a new job, and the broken job is closed at once as a
        frame error.
-     - ``framing`` vectors (lost last beat, lost middle beat, tag change, early TLAST, at one and eight rounds)
+     - ``framing``, ``replay_framing`` (lost last beat, lost middle beat, tag change, early TLAST, at one and eight
+       rounds)
    * - L3
      - Clearing enable in mid-job stops the stream, the job never ends, the old bank never drains and the commit stays
        busy for ever.
      - high
      - Enable acts at job boundaries, control registers are unbanked and never locked, and a flush closes a partial
        job as a frame error.
-     - ``flush``, ``disable_commit``, ``stalled_commit``
+     - ``flush``, ``disable_commit``, ``commit_stall``
    * - L4
      - A long decision-stream stall turns queued jobs into timeout rejects.
      - medium
@@ -47,7 +48,7 @@ those of the top-level testbench (``make test``) unless stated otherwise.
        activates a half-copied bank.
      - medium
      - Busy and the commit-done interrupt cover the drain and the whole copy, whose bound is specified.
-     - ``commit_during_copy``, code store checker
+     - ``resync``, code store checker
    * - B1
      - A deep pipeline turns layered decoding into flooding and loses about a third of the converged frames.
      - high
@@ -64,7 +65,7 @@ those of the top-level testbench (``make test``) unless stated otherwise.
      - The area and flop estimates were half the real size.
      - medium
      - The architecture states the full figures. The area budget comes from synthesis of the full-size design.
-     - not run yet (synthesis of the full-size design)
+     - ``make synth``: 1,086,651 cells, 13.79 mm2 (architecture manual, area budget)
    * - B4
      - Clipping the magnitude to 31 before normalizing wastes a quarter of the message range and fails the
        floating-point comparison at realistic prior scales.
@@ -83,14 +84,14 @@ those of the top-level testbench (``make test``) unless stated otherwise.
        the histogram rejects the cleanest jobs.
      - high
      - An iteration-zero decision reports confidence 127 and no correction.
-     - ``zero_syndrome`` vectors (threshold above every prior, accepted, counted in bin 15)
+     - ``replay_zero_syndrome`` (threshold above every prior, accepted, counted in bin 15)
    * - O3
      - The first speculative write-back can land before the verdict on the previous iteration, so the final
        posteriors hold part of a squashed iteration.
      - medium
      - The verdict is registered in the cycle of the last write-back of the iteration and gates every later
        write-back.
-     - ``converge_1_to_6`` vectors, squash assertion in the decoder checker
+     - ``replay_converge_1_to_6``, squash assertion in the decoder checker
    * - O4
      - Flop count, as B3.
      - medium
@@ -102,17 +103,17 @@ those of the top-level testbench (``make test``) unless stated otherwise.
      - high
      - Admission rule: the last beat of a job is accepted only when the decoder's remaining work plus the job's own
        bound fits its deadline.
-     - ``late_arrival``
+     - ``backpressure`` (job C after the stall decoded, not timed out), ``deadline``
    * - S2
      - A hard decision that becomes correct in the last iteration is reported as unconverged, and with a cap of 1 no
        job with a nonzero syndrome can converge.
      - high
      - After an unconverged capped iteration the decoder runs a check-only sweep with write-backs suppressed and
        takes the converged flag from it.
-     - ``cap_sweep`` vectors
+     - ``replay_cap_sweep`` (converged at caps 1 and 2 only through the sweep)
    * - S3
      - A beat that closes a broken job and starts the next is accepted while both windows are taken, so its data is
        lost.
      - high
      - The broken job is closed without taking the beat, and the beat is accepted only when a window is free.
-     - ``late_close``
+     - ``late_arrival``
