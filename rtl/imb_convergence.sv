@@ -1,52 +1,52 @@
 module imb_convergence
   import imb_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  logic                   core_conv_clear_i,
+  input logic clk_i,
+  input logic rst_ni,
+  input logic core_conv_clear_i,
 
   // stage 1: iteration windows open at their first issue
-  input  logic                   core_conv_valid_s1_i,
-  input  logic                   core_conv_first_s1_i,
-  input  logic                   core_conv_parity_s1_i,
+  input logic core_conv_valid_s1_i,
+  input logic core_conv_first_s1_i,
+  input logic core_conv_parity_s1_i,
 
   // stage 2: checks on the hard decisions as read
-  input  logic                   core_conv_valid_s2_i,
-  input  logic                   core_conv_parity_s2_i,
-  input  logic [SLOTS-1:0]       core_conv_slot_valid_s2_i,
-  input  lane_mask_t             core_conv_lane_valid_s2_i,
-  input  lane_mask_t             core_conv_syndrome_s2_i,
-  input  post_word_t [SLOTS-1:0] shift_conv_word_s2_i,
+  input logic                   core_conv_valid_s2_i,
+  input logic                   core_conv_parity_s2_i,
+  input logic       [SLOTS-1:0] core_conv_slot_valid_s2_i,
+  input lane_mask_t             core_conv_lane_valid_s2_i,
+  input lane_mask_t             core_conv_syndrome_s2_i,
+  input post_word_t [SLOTS-1:0] shift_conv_word_s2_i,
 
   // stage 4: committed write-backs and the last layer of an iteration
-  input  logic                   post_conv_flip_s4_i,
-  input  logic                   core_conv_valid_s4_i,
-  input  logic                   core_conv_last_s4_i,
-  input  logic                   core_conv_sweep_s4_i,
-  input  logic [ITER_W-1:0]      core_conv_iter_s4_i,
+  input logic              post_conv_flip_s4_i,
+  input logic              core_conv_valid_s4_i,
+  input logic              core_conv_last_s4_i,
+  input logic              core_conv_sweep_s4_i,
+  input logic [ITER_W-1:0] core_conv_iter_s4_i,
 
   // verdict, registered in the cycle of the last write-back
-  output logic                   conv_core_verdict_valid_o,
-  output logic                   conv_core_converged_o,
-  output logic                   conv_core_sweep_o,
-  output logic [ITER_W-1:0]      conv_core_iter_o
+  output logic              conv_core_verdict_valid_o,
+  output logic              conv_core_converged_o,
+  output logic              conv_core_sweep_o,
+  output logic [ITER_W-1:0] conv_core_iter_o
 );
 
   // At most two iterations are open at once (the current one and the
   // speculative next one), so the accumulators are indexed by iteration parity.
   localparam int unsigned OPEN = 2;
 
-  logic [OPEN-1:0] unsat_q;
-  logic [OPEN-1:0] flip_q;
-  lane_mask_t      parity_s2;
-  logic            unsat_s2;
-  logic            parity_s4;
-  logic            verdict_converged;
+  logic       [  OPEN-1:0] unsat_q;
+  logic       [  OPEN-1:0] flip_q;
+  lane_mask_t              parity_s2;
+  logic                    unsat_s2;
+  logic                    parity_s4;
+  logic                    verdict_converged;
 
-  logic            verdict_valid_q;
-  logic            verdict_converged_q;
-  logic            verdict_sweep_q;
-  logic [ITER_W-1:0] verdict_iter_q;
+  logic                    verdict_valid_q;
+  logic                    verdict_converged_q;
+  logic                    verdict_sweep_q;
+  logic       [ITER_W-1:0] verdict_iter_q;
 
   assign parity_s4 = core_conv_iter_s4_i[0];
 
@@ -67,18 +67,18 @@ module imb_convergence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unsat_q <= '0;
-      flip_q <= '0;
+      flip_q  <= '0;
     end else if (core_conv_clear_i) begin
       unsat_q <= '0;
-      flip_q <= '0;
+      flip_q  <= '0;
     end else begin
       for (int unsigned p = 0; p < OPEN; p++) begin
         if (core_conv_valid_s1_i && core_conv_first_s1_i && (core_conv_parity_s1_i == 1'(p))) begin
           unsat_q[p] <= 1'b0;
-          flip_q[p] <= post_conv_flip_s4_i;
+          flip_q[p]  <= post_conv_flip_s4_i;
         end else begin
           unsat_q[p] <= unsat_q[p] | (unsat_s2 && (core_conv_parity_s2_i == 1'(p)));
-          flip_q[p] <= flip_q[p] | post_conv_flip_s4_i;
+          flip_q[p]  <= flip_q[p] | post_conv_flip_s4_i;
         end
       end
     end

@@ -1,35 +1,35 @@
 module imb_core
   import imb_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  input  bank_cfg_array_t                store_cfg_i,
+  input logic            clk_i,
+  input logic            rst_ni,
+  input bank_cfg_array_t store_cfg_i,
 
   // window hand-off
-  input  job_desc_t                      ingest_core_desc_i,
-  input  logic                           ingest_core_desc_valid_i,
-  output logic                           core_ingest_desc_ready_o,
-  input  window_syndrome_t [WINDOWS-1:0] ingest_core_syndrome_i,
-  output window_event_t                  core_ingest_release_o,
-  output logic [CYCLES_W-1:0]            core_ingest_remaining_o,
-  input  logic [BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
+  input  job_desc_t                                     ingest_core_desc_i,
+  input  logic                                          ingest_core_desc_valid_i,
+  output logic                                          core_ingest_desc_ready_o,
+  input  window_syndrome_t [ WINDOWS-1:0]               ingest_core_syndrome_i,
+  output window_event_t                                 core_ingest_release_o,
+  output logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
+  input  logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
 
   // prior table
-  output table_req_t                     core_store_llr_req_o,
-  input  logic [LLR_ROW_W-1:0]           store_core_llr_rdata_i,
+  output table_req_t                 core_store_llr_req_o,
+  input  logic       [LLR_ROW_W-1:0] store_core_llr_rdata_i,
 
   // confidence pass
-  output conf_start_t                    core_conf_start_o,
-  input  conf_result_t                   conf_core_result_i,
-  input  logic [COL_W-1:0]               conf_core_post_col_i,
-  output post_word_t                     core_conf_post_word_o,
+  output conf_start_t              core_conf_start_o,
+  input  conf_result_t             conf_core_result_i,
+  input  logic         [COL_W-1:0] conf_core_post_col_i,
+  output post_word_t               core_conf_post_word_o,
 
   // result token
-  input  logic [WINDOWS-1:0]             decision_core_expired_i,
-  output core_token_t                    core_decision_token_o,
-  output logic                           core_decision_token_valid_o,
-  input  logic                           decision_core_token_ready_i,
-  output logic                           core_regfile_busy_o
+  input  logic        [WINDOWS-1:0] decision_core_expired_i,
+  output core_token_t               core_decision_token_o,
+  output logic                      core_decision_token_valid_o,
+  input  logic                      decision_core_token_ready_i,
+  output logic                      core_regfile_busy_o
 );
 
   // cycles charged for a descriptor that is returned without decoding
@@ -46,131 +46,131 @@ module imb_core
   } core_state_e;
 
   // job context
-  core_state_e              state_q;
+  core_state_e                                    state_q;
   // Frame-error jobs and the decision fields of the bank never reach the
   // decoding path, so parts of these are held but not read.
   /* verilator lint_off UNUSEDSIGNAL */
-  job_desc_t                job_q;
-  bank_cfg_t                job_cfg;
-  bank_cfg_t                desc_cfg;
+  job_desc_t                                      job_q;
+  bank_cfg_t                                      job_cfg;
+  bank_cfg_t                                      desc_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
-  lane_mask_t               job_lane_valid_q;
-  logic [MB_MAX-1:0][NB_MAX-1:0] desc_mask;
-  logic [MB_MAX-1:0][NB_MAX-1:0] job_mask_q;
-  logic                     job_expired;
-  logic                     job_active;
-  logic                     desc_accept;
-  logic                     job_start;
-  logic                     job_abort;
+  lane_mask_t                                     job_lane_valid_q;
+  logic        [         MB_MAX-1:0][ NB_MAX-1:0] desc_mask;
+  logic        [         MB_MAX-1:0][ NB_MAX-1:0] job_mask_q;
+  logic                                           job_expired;
+  logic                                           job_active;
+  logic                                           desc_accept;
+  logic                                           job_start;
+  logic                                           job_abort;
 
   // initialization
-  logic                     init_req_active_q;
-  logic [COL_W-1:0]         init_req_col_q;
-  logic                     init_req_last;
-  logic                     init_req_valid;
-  logic                     init_wr_valid_q;
-  logic                     init_wr_last_q;
-  logic [COL_W-1:0]         init_wr_col_q;
-  post_word_t               init_word;
-  logic                     init_word_negative;
-  logic                     init_negative_q;
-  logic                     init_done;
-  logic                     init_zero_decision;
-  logic                     fill_active_q;
-  logic [COL_W-1:0]         fill_col_q;
-  logic                     fill_write;
-  logic                     post_init_valid;
-  logic [COL_W-1:0]         post_init_col;
-  post_word_t               post_init_word;
+  logic                                           init_req_active_q;
+  logic        [          COL_W-1:0]              init_req_col_q;
+  logic                                           init_req_last;
+  logic                                           init_req_valid;
+  logic                                           init_wr_valid_q;
+  logic                                           init_wr_last_q;
+  logic        [          COL_W-1:0]              init_wr_col_q;
+  post_word_t                                     init_word;
+  logic                                           init_word_negative;
+  logic                                           init_negative_q;
+  logic                                           init_done;
+  logic                                           init_zero_decision;
+  logic                                           fill_active_q;
+  logic        [          COL_W-1:0]              fill_col_q;
+  logic                                           fill_write;
+  logic                                           post_init_valid;
+  logic        [          COL_W-1:0]              post_init_col;
+  post_word_t                                     post_init_word;
 
   // scheduler
-  logic                     core_sched_start;
-  logic                     core_sched_sweep;
-  logic                     core_sched_stop;
-  logic                     sched_core_valid_s1;
-  logic [ROW_W-1:0]         sched_core_layer_s1;
-  logic [ITER_W-1:0]        sched_core_iter_s1;
-  logic                     sched_core_first_s1;
-  logic                     sched_core_last_s1;
-  logic                     sched_core_sweep_s1;
+  logic                                           core_sched_start;
+  logic                                           core_sched_sweep;
+  logic                                           core_sched_stop;
+  logic                                           sched_core_valid_s1;
+  logic        [          ROW_W-1:0]              sched_core_layer_s1;
+  logic        [         ITER_W-1:0]              sched_core_iter_s1;
+  logic                                           sched_core_first_s1;
+  logic                                           sched_core_last_s1;
+  logic                                           sched_core_sweep_s1;
 
   // stage 1
-  row_slots_t               row_s1;
-  logic [SLOTS-1:0][COL_W-1:0] core_post_read_col_s1;
-  logic [SLOTS-1:0][SHIFT_W-1:0] core_shift_shift_s1;
-  logic [SLOTS-1:0]         slot_valid_s1;
-  lane_mask_t               syndrome_s1;
-  post_word_t [SLOTS-1:0]   post_core_read_word_s1;
+  row_slots_t                                     row_s1;
+  logic        [          SLOTS-1:0][  COL_W-1:0] core_post_read_col_s1;
+  logic        [          SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s1;
+  logic        [          SLOTS-1:0]              slot_valid_s1;
+  lane_mask_t                                     syndrome_s1;
+  post_word_t  [          SLOTS-1:0]              post_core_read_word_s1;
 
   // stage 2
-  logic                     valid_s2_q;
-  logic [ROW_W-1:0]         layer_s2_q;
-  logic [ITER_W-1:0]        iter_s2_q;
-  logic                     last_s2_q;
-  logic                     sweep_s2_q;
-  logic [SLOTS-1:0]         slot_valid_s2_q;
-  lane_mask_t               syndrome_s2_q;
-  post_word_t [SLOTS-1:0]   shift_cn_word_s2;
-  logic                     core_cn_valid_s2;
-  logic                     core_cn_clear;
+  logic                                           valid_s2_q;
+  logic        [          ROW_W-1:0]              layer_s2_q;
+  logic        [         ITER_W-1:0]              iter_s2_q;
+  logic                                           last_s2_q;
+  logic                                           sweep_s2_q;
+  logic        [          SLOTS-1:0]              slot_valid_s2_q;
+  lane_mask_t                                     syndrome_s2_q;
+  post_word_t  [          SLOTS-1:0]              shift_cn_word_s2;
+  logic                                           core_cn_valid_s2;
+  logic                                           core_cn_clear;
 
   // stage 3
-  logic                     valid_s3_q;
-  logic [ROW_W-1:0]         layer_s3_q;
-  logic [ITER_W-1:0]        iter_s3_q;
-  logic                     last_s3_q;
-  logic                     sweep_s3_q;
+  logic                                           valid_s3_q;
+  logic        [          ROW_W-1:0]              layer_s3_q;
+  logic        [         ITER_W-1:0]              iter_s3_q;
+  logic                                           last_s3_q;
+  logic                                           sweep_s3_q;
 
   // stage 4
-  logic                     valid_s4_q;
-  logic [ROW_W-1:0]         layer_s4_q;
-  logic [ITER_W-1:0]        iter_s4_q;
-  logic                     last_s4_q;
-  logic                     sweep_s4_q;
-  row_slots_t               row_s4;
-  logic [SLOTS-1:0][COL_W-1:0] core_post_wb_col_s4;
-  logic [SLOTS-1:0][SHIFT_W-1:0] core_shift_shift_s4;
-  logic [SLOTS-1:0]         core_post_wb_slot_valid_s4;
-  logic                     cn_core_valid_s4;
-  delta_word_t [SLOTS-1:0]  cn_core_delta_s4;
-  delta_word_t [SLOTS-1:0]  shift_post_delta_s4;
-  logic                     core_post_wb_valid_s4;
-  logic                     post_core_wb_flip_s4;
-  logic                     pipe_busy;
+  logic                                           valid_s4_q;
+  logic        [          ROW_W-1:0]              layer_s4_q;
+  logic        [         ITER_W-1:0]              iter_s4_q;
+  logic                                           last_s4_q;
+  logic                                           sweep_s4_q;
+  row_slots_t                                     row_s4;
+  logic        [          SLOTS-1:0][  COL_W-1:0] core_post_wb_col_s4;
+  logic        [          SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s4;
+  logic        [          SLOTS-1:0]              core_post_wb_slot_valid_s4;
+  logic                                           cn_core_valid_s4;
+  delta_word_t [          SLOTS-1:0]              cn_core_delta_s4;
+  delta_word_t [          SLOTS-1:0]              shift_post_delta_s4;
+  logic                                           core_post_wb_valid_s4;
+  logic                                           post_core_wb_flip_s4;
+  logic                                           pipe_busy;
 
   // verdicts
-  logic                     conv_core_verdict_valid;
-  logic                     conv_core_converged;
-  logic                     conv_core_sweep;
-  logic [ITER_W-1:0]        conv_core_iter;
-  logic                     verdict_stop;
-  logic                     verdict_cap;
-  logic                     verdict_sweep;
-  logic                     squash_q;
-  logic                     wb_kill;
+  logic                                           conv_core_verdict_valid;
+  logic                                           conv_core_converged;
+  logic                                           conv_core_sweep;
+  logic        [         ITER_W-1:0]              conv_core_iter;
+  logic                                           verdict_stop;
+  logic                                           verdict_cap;
+  logic                                           verdict_sweep;
+  logic                                           squash_q;
+  logic                                           wb_kill;
 
   // finish
-  logic                     sweep_pending_q;
-  logic                     conf_busy_q;
-  logic                     conf_done_q;
-  logic [CONF_W-1:0]        conf_confidence_q;
-  logic [CORRECTION_W-1:0]  conf_correction_q;
-  logic                     converged_q;
-  logic [ITER_W-1:0]        iterations_q;
-  logic                     conf_start;
-  conf_start_t              conf_start_q;
-  logic                     finish_ready;
+  logic                                           sweep_pending_q;
+  logic                                           conf_busy_q;
+  logic                                           conf_done_q;
+  logic        [         CONF_W-1:0]              conf_confidence_q;
+  logic        [   CORRECTION_W-1:0]              conf_correction_q;
+  logic                                           converged_q;
+  logic        [         ITER_W-1:0]              iterations_q;
+  logic                                           conf_start;
+  conf_start_t                                    conf_start_q;
+  logic                                           finish_ready;
 
   // token
-  core_token_t              token_q;
-  logic                     token_valid_q;
-  logic                     token_handshake;
-  logic                     token_load;
-  core_token_t              token_d;
+  core_token_t                                    token_q;
+  logic                                           token_valid_q;
+  logic                                           token_handshake;
+  logic                                           token_load;
+  core_token_t                                    token_d;
 
   // remaining time
-  logic [CYCLES_W-1:0]      remaining_q;
-  logic [REMAINING_SUM_W-1:0] remaining_sum;
+  logic        [       CYCLES_W-1:0]              remaining_q;
+  logic        [REMAINING_SUM_W-1:0]              remaining_sum;
 
   assign job_cfg = store_cfg_i[job_q.bank];
   assign job_expired = decision_core_expired_i[job_q.window];
@@ -275,7 +275,7 @@ module imb_core
 
   // prior requests
   assign init_req_valid = (state_q == CORE_INIT) && init_req_active_q;
-  assign init_req_last = (NB_W'(init_req_col_q) + 1'b1 >= job_cfg.geometry.nb);
+  assign init_req_last  = (NB_W'(init_req_col_q) + 1'b1 >= job_cfg.geometry.nb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,11 +300,11 @@ module imb_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_wr_valid_q <= 1'b0;
-      init_wr_last_q <= 1'b0;
-      init_wr_col_q <= '0;
+      init_wr_last_q  <= 1'b0;
+      init_wr_col_q   <= '0;
     end else begin
       init_wr_valid_q <= init_req_valid;
-      init_wr_last_q <= init_req_valid && init_req_last;
+      init_wr_last_q  <= init_req_valid && init_req_last;
       if (init_req_valid) begin
         init_wr_col_q <= init_req_col_q;
       end
@@ -340,7 +340,7 @@ module imb_core
   assign init_zero_decision = job_q.zero_syndrome && !init_negative_q && !init_word_negative;
 
   // Block-columns at or above NB are zeroed through the init port while the
-  // iterations run. The code never names them, so no write-back can meet them.
+  // iterations run. No slot of the code names them, and no write-back can meet them.
   assign fill_write = fill_active_q && (state_q != CORE_INIT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -390,7 +390,7 @@ module imb_core
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_s1
     assign core_post_read_col_s1[slot] = row_s1[slot].col;
-    assign core_shift_shift_s1[slot] = row_s1[slot].shift;
+    assign core_shift_amount_s1[slot] = row_s1[slot].shift;
     assign slot_valid_s1[slot] = row_s1[slot].valid;
   end
 
@@ -437,13 +437,13 @@ module imb_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layer_s3_q <= '0;
-      iter_s3_q <= '0;
-      last_s3_q <= 1'b0;
+      iter_s3_q  <= '0;
+      last_s3_q  <= 1'b0;
       sweep_s3_q <= 1'b0;
     end else if (valid_s2_q) begin
       layer_s3_q <= layer_s2_q;
-      iter_s3_q <= iter_s2_q;
-      last_s3_q <= last_s2_q;
+      iter_s3_q  <= iter_s2_q;
+      last_s3_q  <= last_s2_q;
       sweep_s3_q <= sweep_s2_q;
     end
   end
@@ -460,13 +460,13 @@ module imb_core
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layer_s4_q <= '0;
-      iter_s4_q <= '0;
-      last_s4_q <= 1'b0;
+      iter_s4_q  <= '0;
+      last_s4_q  <= 1'b0;
       sweep_s4_q <= 1'b0;
     end else if (valid_s3_q) begin
       layer_s4_q <= layer_s3_q;
-      iter_s4_q <= iter_s3_q;
-      last_s4_q <= last_s3_q;
+      iter_s4_q  <= iter_s3_q;
+      last_s4_q  <= last_s3_q;
       sweep_s4_q <= sweep_s3_q;
     end
   end
@@ -478,12 +478,12 @@ module imb_core
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_s4
     assign core_post_wb_col_s4[slot] = row_s4[slot].col;
-    assign core_shift_shift_s4[slot] = row_s4[slot].shift;
+    assign core_shift_amount_s4[slot] = row_s4[slot].shift;
     assign core_post_wb_slot_valid_s4[slot] = row_s4[slot].valid;
   end
 
   // The verdict on iteration k is visible one cycle after its last write-back,
-  // which is the first write-back cycle of iteration k+1, so it gates directly.
+  // which is the first write-back cycle of iteration k+1. It gates that cycle directly.
   assign wb_kill = squash_q || verdict_stop || (state_q == CORE_DRAIN);
   assign core_post_wb_valid_s4 = valid_s4_q && cn_core_valid_s4 && !sweep_s4_q && !wb_kill;
 
@@ -511,10 +511,10 @@ module imb_core
     .z_i           (job_cfg.geometry.z),
     .fwd_valid_s1_i(sched_core_valid_s1),
     .fwd_word_s1_i (post_core_read_word_s1),
-    .fwd_shift_s1_i(core_shift_shift_s1),
+    .fwd_shift_s1_i(core_shift_amount_s1),
     .fwd_word_s2_o (shift_cn_word_s2),
     .inv_delta_s4_i(cn_core_delta_s4),
-    .inv_shift_s4_i(core_shift_shift_s4),
+    .inv_shift_s4_i(core_shift_amount_s4),
     .inv_delta_s4_o(shift_post_delta_s4)
   );
 
@@ -558,8 +558,7 @@ module imb_core
   );
 
   // verdicts
-  assign verdict_stop = (state_q == CORE_DECODE) && conv_core_verdict_valid && !conv_core_sweep
-                        && conv_core_converged;
+  assign verdict_stop = (state_q == CORE_DECODE) && conv_core_verdict_valid && !conv_core_sweep && conv_core_converged;
   assign verdict_cap = (state_q == CORE_DECODE) && conv_core_verdict_valid && !conv_core_sweep
                        && !conv_core_converged && (conv_core_iter >= job_cfg.iter_cap);
   assign verdict_sweep = (state_q == CORE_FINISH) && conv_core_verdict_valid && conv_core_sweep;
@@ -612,8 +611,8 @@ module imb_core
 
   assign core_conf_start_o = conf_start_q;
 
-  // A result of a pass that a timeout abandoned can still arrive, so only a
-  // result in the finish state is taken.
+  // A pass abandoned by a timeout can still deliver its result later. Only a
+  // result that arrives in the finish state is taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       conf_busy_q <= 1'b0;

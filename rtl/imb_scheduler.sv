@@ -1,24 +1,24 @@
 module imb_scheduler
   import imb_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input logic clk_i,
+  input logic rst_ni,
 
   // job control
-  input  logic                          core_sched_start_i,
-  input  logic                          core_sched_sweep_i,
-  input  logic                          core_sched_stop_i,
-  input  logic [MB_W-1:0]               core_sched_mb_i,
-  input  logic [ITER_W-1:0]             core_sched_cap_i,
-  input  logic [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
+  input logic                          core_sched_start_i,
+  input logic                          core_sched_sweep_i,
+  input logic                          core_sched_stop_i,
+  input logic [  MB_W-1:0]             core_sched_mb_i,
+  input logic [ITER_W-1:0]             core_sched_cap_i,
+  input logic [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
 
   // issue, stage 1
-  output logic                          sched_core_valid_s1_o,
-  output logic [ROW_W-1:0]              sched_core_layer_s1_o,
-  output logic [ITER_W-1:0]             sched_core_iter_s1_o,
-  output logic                          sched_core_first_s1_o,
-  output logic                          sched_core_last_s1_o,
-  output logic                          sched_core_sweep_s1_o
+  output logic              sched_core_valid_s1_o,
+  output logic [ ROW_W-1:0] sched_core_layer_s1_o,
+  output logic [ITER_W-1:0] sched_core_iter_s1_o,
+  output logic              sched_core_first_s1_o,
+  output logic              sched_core_last_s1_o,
+  output logic              sched_core_sweep_s1_o
 );
 
   // The pick is made one cycle ahead and registered, so the history seen by the
@@ -54,36 +54,36 @@ module imb_scheduler
     return (low.valid && (!high.valid || low.score <= high.score)) ? low : high;
   endfunction
 
-  sched_state_e                  state_q;
-  logic [ITER_W-1:0]             iter_q;
-  logic [MB_MAX-1:0]             issued_q;
-  logic [HISTORY-1:0]            history_valid_q;
-  logic [HISTORY-1:0][ROW_W-1:0] history_layer_q;
-  logic [HISTORY-1:0][NB_MAX-1:0] history_mask_q;
-  logic [ITER_W-1:0]             issue_iter_q;
-  logic                          issue_first_q;
-  logic                          issue_last_q;
-  logic                          issue_sweep_q;
+  sched_state_e                            state_q;
+  logic         [ ITER_W-1:0]              iter_q;
+  logic         [ MB_MAX-1:0]              issued_q;
+  logic         [HISTORY-1:0]              history_valid_q;
+  logic         [HISTORY-1:0][  ROW_W-1:0] history_layer_q;
+  logic         [HISTORY-1:0][ NB_MAX-1:0] history_mask_q;
+  logic         [ ITER_W-1:0]              issue_iter_q;
+  logic                                    issue_first_q;
+  logic                                    issue_last_q;
+  logic                                    issue_sweep_q;
 
-  logic                          picking;
-  logic [MB_MAX-1:0]             row_active;
-  logic [MB_MAX-1:0]             row_recent;
-  logic [NB_MAX-1:0]             recent_mask;
-  logic [MB_MAX-1:0]             eligible;
-  logic [MB_MAX-1:0][SCORE_W-1:0] score;
+  logic                                    picking;
+  logic         [ MB_MAX-1:0]              row_active;
+  logic         [ MB_MAX-1:0]              row_recent;
+  logic         [ NB_MAX-1:0]              recent_mask;
+  logic         [ MB_MAX-1:0]              eligible;
+  logic         [ MB_MAX-1:0][SCORE_W-1:0] score;
   // the winning score is only compared inside the tree
   /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t                    pick;
+  candidate_t                              pick;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MB_MAX-1:0]             pick_onehot;
-  logic                          pick_last;
+  logic         [ MB_MAX-1:0]              pick_onehot;
+  logic                                    pick_last;
 
   assign picking = ((state_q == SCHED_RUN) || (state_q == SCHED_SWEEP)) && !core_sched_stop_i;
 
   // recent issues
   always_comb begin
     recent_mask = '0;
-    row_recent = '0;
+    row_recent  = '0;
     for (int unsigned h = 0; h < HISTORY; h++) begin
       if (history_valid_q[h]) begin
         recent_mask = recent_mask | history_mask_q[h];
@@ -138,19 +138,19 @@ module imb_scheduler
   // iteration state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= SCHED_IDLE;
-      iter_q <= '0;
+      state_q  <= SCHED_IDLE;
+      iter_q   <= '0;
       issued_q <= '0;
     end else begin
       if (core_sched_start_i) begin
-        state_q <= SCHED_RUN;
-        iter_q <= ITER_W'(1);
+        state_q  <= SCHED_RUN;
+        iter_q   <= ITER_W'(1);
         issued_q <= '0;
       end else if (core_sched_stop_i) begin
         state_q <= SCHED_IDLE;
       end else if ((state_q == SCHED_HOLD) && core_sched_sweep_i) begin
-        state_q <= SCHED_SWEEP;
-        iter_q <= iter_q + 1'b1;
+        state_q  <= SCHED_SWEEP;
+        iter_q   <= iter_q + 1'b1;
         issued_q <= '0;
       end else if (pick.valid && pick_last) begin
         issued_q <= '0;
@@ -181,32 +181,32 @@ module imb_scheduler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_layer_q <= '0;
-      history_mask_q <= '0;
+      history_mask_q  <= '0;
     end else begin
       history_layer_q <= (HISTORY * ROW_W)'({history_layer_q, pick.layer});
-      history_mask_q <= (HISTORY * NB_MAX)'({history_mask_q, core_sched_mask_i[pick.layer]});
+      history_mask_q  <= (HISTORY * NB_MAX)'({history_mask_q, core_sched_mask_i[pick.layer]});
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_iter_q <= '0;
+      issue_iter_q  <= '0;
       issue_first_q <= 1'b0;
-      issue_last_q <= 1'b0;
+      issue_last_q  <= 1'b0;
       issue_sweep_q <= 1'b0;
     end else if (pick.valid) begin
-      issue_iter_q <= iter_q;
+      issue_iter_q  <= iter_q;
       issue_first_q <= (issued_q == '0);
-      issue_last_q <= pick_last;
+      issue_last_q  <= pick_last;
       issue_sweep_q <= (state_q == SCHED_SWEEP);
     end
   end
 
   assign sched_core_valid_s1_o = history_valid_q[0] && !core_sched_stop_i;
   assign sched_core_layer_s1_o = history_layer_q[0];
-  assign sched_core_iter_s1_o = issue_iter_q;
+  assign sched_core_iter_s1_o  = issue_iter_q;
   assign sched_core_first_s1_o = issue_first_q;
-  assign sched_core_last_s1_o = issue_last_q;
+  assign sched_core_last_s1_o  = issue_last_q;
   assign sched_core_sweep_s1_o = issue_sweep_q;
 
 endmodule

@@ -1,45 +1,45 @@
 module imb_core_sva
   import imb_pkg::*;
 (
-  input logic                           clk_i,
-  input logic                           rst_ni,
-  input bank_cfg_array_t                store_cfg_i,
+  input logic            clk_i,
+  input logic            rst_ni,
+  input bank_cfg_array_t store_cfg_i,
 
   // ports of the core
-  input job_desc_t                      ingest_core_desc_i,
-  input logic                           ingest_core_desc_valid_i,
-  input logic                           core_ingest_desc_ready_o,
-  input window_syndrome_t [WINDOWS-1:0] ingest_core_syndrome_i,
-  input window_event_t                  core_ingest_release_o,
-  input logic [CYCLES_W-1:0]            core_ingest_remaining_o,
-  input logic [BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
-  input logic [COL_W-1:0]               conf_core_post_col_i,
-  input post_word_t                     core_conf_post_word_o,
-  input logic [WINDOWS-1:0]             decision_core_expired_i,
-  input core_token_t                    core_decision_token_o,
-  input logic                           core_decision_token_valid_o,
-  input logic                           decision_core_token_ready_i,
+  input job_desc_t                                     ingest_core_desc_i,
+  input logic                                          ingest_core_desc_valid_i,
+  input logic                                          core_ingest_desc_ready_o,
+  input window_syndrome_t [ WINDOWS-1:0]               ingest_core_syndrome_i,
+  input window_event_t                                 core_ingest_release_o,
+  input logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
+  input logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
+  input logic             [   COL_W-1:0]               conf_core_post_col_i,
+  input post_word_t                                    core_conf_post_word_o,
+  input logic             [ WINDOWS-1:0]               decision_core_expired_i,
+  input core_token_t                                   core_decision_token_o,
+  input logic                                          core_decision_token_valid_o,
+  input logic                                          decision_core_token_ready_i,
 
   // issue and write-back
-  input logic                           sched_core_valid_s1,
-  input logic [ROW_W-1:0]               sched_core_layer_s1,
-  input logic [ITER_W-1:0]              sched_core_iter_s1,
-  input logic                           sched_core_sweep_s1,
-  input logic                           post_init_valid,
-  input logic [COL_W-1:0]               post_init_col,
-  input post_word_t                     post_init_word,
-  input logic                           core_post_wb_valid_s4,
-  input logic [SLOTS-1:0]               core_post_wb_slot_valid_s4,
-  input logic [SLOTS-1:0][COL_W-1:0]    core_post_wb_col_s4,
-  input delta_word_t [SLOTS-1:0]        shift_post_delta_s4,
+  input logic                                sched_core_valid_s1,
+  input logic        [ ROW_W-1:0]            sched_core_layer_s1,
+  input logic        [ITER_W-1:0]            sched_core_iter_s1,
+  input logic                                sched_core_sweep_s1,
+  input logic                                post_init_valid,
+  input logic        [ COL_W-1:0]            post_init_col,
+  input post_word_t                          post_init_word,
+  input logic                                core_post_wb_valid_s4,
+  input logic        [ SLOTS-1:0]            core_post_wb_slot_valid_s4,
+  input logic        [ SLOTS-1:0][COL_W-1:0] core_post_wb_col_s4,
+  input delta_word_t [ SLOTS-1:0]            shift_post_delta_s4,
 
   // verdicts and the confidence pass
-  input logic                           conv_core_verdict_valid,
-  input logic                           conv_core_converged,
-  input logic                           conv_core_sweep,
-  input logic [ITER_W-1:0]              conv_core_iter,
-  input logic                           conf_start,
-  input logic                           conf_busy_q
+  input logic              conv_core_verdict_valid,
+  input logic              conv_core_converged,
+  input logic              conv_core_sweep,
+  input logic [ITER_W-1:0] conv_core_iter,
+  input logic              conf_start,
+  input logic              conf_busy_q
 );
 
   localparam int unsigned AGE_W = $clog2(PIPE_DEPTH + 1);
@@ -59,37 +59,43 @@ module imb_core_sva
   endfunction
 
   // job in the core
-  logic                 desc_accept;
-  logic                 token_handshake;
-  logic                 outstanding_q;
-  logic                 decoding;
+  logic                                    desc_accept;
+  logic                                    token_handshake;
+  logic                                    outstanding_q;
+  logic                                    decoding;
   /* verilator lint_off UNUSEDSIGNAL */
-  job_desc_t            job_q;
+  job_desc_t                               job_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 job_expired_at_accept_q;
-  logic                 job_expired_seen_q;
-  logic                 job_aborted_q;
-  logic [JOB_AGE_W-1:0] job_age_q;
-  logic                 job_stopped_q;
-  logic [ITER_W-1:0]    job_stop_iter_q;
-  logic                 verdict_stop;
-  logic [3:0]           abort_age_q;
-  logic                 token_waiting_q;
-  core_token_t          token_held_q;
-  logic [2:0]           issue_valid_q;
-  logic [2:0]           issue_sweep_q;
-  logic [2:0][ITER_W-1:0] issue_iter_q;
+  logic                                    job_expired_at_accept_q;
+  logic                                    job_expired_seen_q;
+  logic                                    job_aborted_q;
+  logic        [JOB_AGE_W-1:0]             job_age_q;
+  logic                                    job_stopped_q;
+  logic        [   ITER_W-1:0]             job_stop_iter_q;
+  logic                                    verdict_stop;
+  logic        [          3:0]             abort_age_q;
+  logic                                    token_waiting_q;
+  core_token_t                             token_held_q;
+  logic        [          2:0]             issue_valid_q;
+  logic        [          2:0]             issue_sweep_q;
+  logic        [          2:0][ITER_W-1:0] issue_iter_q;
+
+  logic                                    started_q;
+  logic        [   ITER_W-1:0]             last_iter_q;
+  logic        [          7:0]             iteration_age_q;
+  int                                      iteration_cycles;
+  logic                                    iteration_change;
 
   // layer hazards
-  age_t [MB_MAX-1:0]    layer_age_q;
+  age_t        [   MB_MAX-1:0]             layer_age_q;
 
   // shadow posteriors
-  post_word_t [NB_MAX-1:0] shadow_q;
-  logic [NB_MAX-1:0]    shadow_known_q;
-  logic                 token_check_q;
-  logic                 syndrome_ok_q;
-  logic                 token_first;
-  logic                 token_seen_q;
+  post_word_t  [   NB_MAX-1:0]             shadow_q;
+  logic        [   NB_MAX-1:0]             shadow_known_q;
+  logic                                    token_check_q;
+  logic                                    syndrome_ok_q;
+  logic                                    token_first;
+  logic                                    token_seen_q;
 
   assign desc_accept = ingest_core_desc_valid_i && core_ingest_desc_ready_o;
   assign token_handshake = core_decision_token_valid_o && decision_core_token_ready_i;
@@ -131,7 +137,7 @@ module imb_core_sva
         job_age_q <= job_age_q + 1'b1;
       end
       if (verdict_stop && !job_stopped_q) begin
-        job_stopped_q <= 1'b1;
+        job_stopped_q   <= 1'b1;
         job_stop_iter_q <= conv_core_iter;
       end
     end
@@ -139,12 +145,10 @@ module imb_core_sva
 
   // one token per window, in order
   a_desc_one_at_a_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    desc_accept |-> !outstanding_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_accept |-> !outstanding_q);
 
   a_token_needs_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_decision_token_valid_o |-> outstanding_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_decision_token_valid_o |-> outstanding_q);
 
   a_token_matches_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -168,8 +172,7 @@ module imb_core_sva
     token_waiting_q |-> core_decision_token_valid_o && (core_decision_token_o == token_held_q));
 
   a_release_at_handshake :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_ingest_release_o.valid == token_handshake);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_ingest_release_o.valid == token_handshake);
 
   a_release_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -210,12 +213,10 @@ module imb_core_sva
     decoding |-> (job_age_q < JOB_AGE_W'(store_job_cycles_i[job_q.bank])));
 
   a_remaining_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    outstanding_q |-> (core_ingest_remaining_o != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q |-> (core_ingest_remaining_o != '0));
 
   a_timeout_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    decoding && job_aborted_q |-> (abort_age_q < ABORT_LIMIT));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decoding && job_aborted_q |-> (abort_age_q < ABORT_LIMIT));
 
   // a layer is never issued within D cycles of its own previous issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -236,20 +237,47 @@ module imb_core_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sched_core_valid_s1 |-> (layer_age_q[sched_core_layer_s1] >= age_t'(PIPE_DEPTH)));
 
-  a_issue_in_job :
+  // an iteration lasts max(MB, D) cycles
+  assign iteration_cycles = (int'(store_cfg_i[job_q.bank].geometry.mb) > PIPE_DEPTH)
+                          ? int'(store_cfg_i[job_q.bank].geometry.mb) : PIPE_DEPTH;
+  assign iteration_change = sched_core_valid_s1 && !sched_core_sweep_s1 && started_q
+                          && (sched_core_iter_s1 != last_iter_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      last_iter_q <= '0;
+      iteration_age_q <= '0;
+    end else if (desc_accept) begin
+      started_q <= 1'b0;
+      iteration_age_q <= '0;
+    end else if (sched_core_valid_s1 && !sched_core_sweep_s1 && (!started_q || iteration_change)) begin
+      started_q <= 1'b1;
+      last_iter_q <= sched_core_iter_s1;
+      iteration_age_q <= 8'd1;
+    end else if (started_q && (iteration_age_q != '1)) begin
+      iteration_age_q <= iteration_age_q + 1'b1;
+    end
+  end
+
+  a_iteration_length :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_core_valid_s1 |-> decoding && !job_aborted_q);
+    iteration_change |-> (int'(iteration_age_q) == iteration_cycles)
+                         && (sched_core_iter_s1 == last_iter_q + 1'b1));
+
+  a_issue_in_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_core_valid_s1 |-> decoding && !job_aborted_q);
 
   // no write-back of a squashed layer reaches the posteriors
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= '0;
       issue_sweep_q <= '0;
-      issue_iter_q <= '0;
+      issue_iter_q  <= '0;
     end else begin
       issue_valid_q <= {issue_valid_q[1:0], sched_core_valid_s1};
       issue_sweep_q <= {issue_sweep_q[1:0], sched_core_sweep_s1};
-      issue_iter_q <= {issue_iter_q[1:0], sched_core_iter_s1};
+      issue_iter_q  <= {issue_iter_q[1:0], sched_core_iter_s1};
     end
   end
 
@@ -264,12 +292,10 @@ module imb_core_sva
                               && !(verdict_stop && (issue_iter_q[2] > conv_core_iter)));
 
   a_wb_in_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_post_wb_valid_s4 |-> decoding);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_post_wb_valid_s4 |-> decoding);
 
   a_conf_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conf_start |-> !conf_busy_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) conf_start |-> !conf_busy_q);
 
   // shadow posteriors, written as the core commands them
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,8 +312,7 @@ module imb_core_sva
         if (core_post_wb_slot_valid_s4[slot] && (core_post_wb_col_s4[slot] < COL_W'(NB_MAX))) begin
           for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
             shadow_q[core_post_wb_col_s4[slot]][lane] <=
-              saturate(int'(shadow_q[core_post_wb_col_s4[slot]][lane])
-                       + int'(shift_post_delta_s4[slot][lane]));
+                saturate(int'(shadow_q[core_post_wb_col_s4[slot]][lane]) + int'(shift_post_delta_s4[slot][lane]));
           end
         end
       end
@@ -321,14 +346,13 @@ module imb_core_sva
       syndrome_ok_q <= 1'b1;
     end else begin
       token_check_q <= 1'b0;
-      if (token_first && (core_decision_token_o.status == STATUS_DECODED)
-          && core_decision_token_o.converged) begin
+      if (token_first && (core_decision_token_o.status == STATUS_DECODED) && core_decision_token_o.converged) begin
         /* verilator lint_off UNUSEDSIGNAL */
         bank_cfg_t cfg;
         /* verilator lint_on UNUSEDSIGNAL */
         logic      ok;
         cfg = store_cfg_i[core_decision_token_o.bank];
-        ok = 1'b1;
+        ok  = 1'b1;
         for (int unsigned r = 0; r < MB_MAX; r++) begin
           for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
             if ((r < int'(cfg.geometry.mb)) && (lane < int'(cfg.geometry.z))) begin
@@ -352,7 +376,6 @@ module imb_core_sva
   end
 
   a_converged_syndrome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    token_check_q |-> syndrome_ok_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_check_q |-> syndrome_ok_q);
 
 endmodule
