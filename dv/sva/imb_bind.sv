@@ -1,65 +1,61 @@
-module imb_bind;
+bind imb_top imb_apb_sva u_apb_sva (
+  .clk_i  (clk_i),
+  .rst_ni (rst_ni),
+  .psel   (psel_i),
+  .penable(penable_i),
+  .pwrite (pwrite_i),
+  .paddr  (paddr_i),
+  .pwdata (pwdata_i),
+  .pstrb  (pstrb_i),
+  .pprot  (pprot_i),
+  .prdata (prdata_o),
+  .pready (pready_o),
+  .pslverr(pslverr_o)
+);
 
-  bind imb_top imb_apb_sva u_apb_sva (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .psel   (psel_i),
-    .penable(penable_i),
-    .pwrite (pwrite_i),
-    .paddr  (paddr_i),
-    .pwdata (pwdata_i),
-    .pstrb  (pstrb_i),
-    .pprot  (pprot_i),
-    .prdata (prdata_o),
-    .pready (pready_o),
-    .pslverr(pslverr_o)
-  );
+bind imb_top imb_axis_sva #(
+  .DATA_W         (imb_pkg::AXIS_DATA_W),
+  .USER_W         (imb_pkg::TUSER_W),
+  .RESET_READY_LOW(1'b1)
+) u_syndrome_axis_sva (
+  .clk_i (clk_i),
+  .rst_ni(rst_ni),
+  .tvalid(s_axis_tvalid_i),
+  .tready(s_axis_tready_o),
+  .tdata (s_axis_tdata_i),
+  .tuser (imb_pkg::TUSER_W'(s_axis_tuser_i)),
+  .tlast (s_axis_tlast_i)
+);
 
-  bind imb_top imb_axis_sva #(
-    .DATA_W         (imb_pkg::AXIS_DATA_W),
-    .USER_W         (imb_pkg::TUSER_W),
-    .RESET_READY_LOW(1'b1)
-  ) u_syndrome_axis_sva (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .tvalid(s_axis_tvalid_i),
-    .tready(s_axis_tready_o),
-    .tdata (s_axis_tdata_i),
-    .tuser (imb_pkg::TUSER_W'(s_axis_tuser_i)),
-    .tlast (s_axis_tlast_i)
-  );
+bind imb_top imb_axis_sva #(
+  .DATA_W         (imb_pkg::AXIS_DATA_W),
+  .USER_W         (1),
+  .RESET_VALID_LOW(1'b1)
+) u_decision_axis_sva (
+  .clk_i (clk_i),
+  .rst_ni(rst_ni),
+  .tvalid(m_axis_tvalid_o),
+  .tready(m_axis_tready_i),
+  .tdata (m_axis_tdata_o),
+  .tuser (1'b0),
+  .tlast (m_axis_tlast_o)
+);
 
-  bind imb_top imb_axis_sva #(
-    .DATA_W         (imb_pkg::AXIS_DATA_W),
-    .USER_W         (1),
-    .RESET_VALID_LOW(1'b1)
-  ) u_decision_axis_sva (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .tvalid(m_axis_tvalid_o),
-    .tready(m_axis_tready_i),
-    .tdata (m_axis_tdata_o),
-    .tuser (1'b0),
-    .tlast (m_axis_tlast_o)
-  );
-
-  bind imb_regfile imb_regfile_sva u_regfile_sva (.*);
-  bind imb_ingest imb_ingest_sva u_ingest_sva (.*);
-  bind imb_code_store imb_code_store_sva u_code_store_sva (.*);
-  bind imb_core imb_core_sva u_core_sva (.*);
-  bind imb_posterior imb_posterior_sva u_posterior_sva (.*);
-  bind imb_shifter_net imb_shifter_net_sva u_shifter_net_sva (.*);
-  bind imb_cn_array imb_cn_array_sva u_cn_array_sva (.*);
-  bind imb_confidence imb_confidence_sva u_confidence_sva (.*);
-  bind imb_decision imb_decision_sva u_decision_sva (.*);
-  bind imb_stats imb_stats_sva u_stats_sva (.*);
-  bind imb_fifo imb_fifo_sva #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
-  ) u_fifo_sva (.*);
-  bind imb_ram_1p imb_ram_1p_sva #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
-  ) u_ram_sva (.*);
-
-endmodule
+bind imb_regfile imb_regfile_sva u_regfile_sva (.*);
+bind imb_ingest imb_ingest_sva u_ingest_sva (.*);
+bind imb_code_store imb_code_store_sva u_code_store_sva (.*);
+bind imb_core imb_core_sva u_core_sva (.*);
+bind imb_posterior imb_posterior_sva u_posterior_sva (.*);
+bind imb_shifter_net imb_shifter_net_sva u_shifter_net_sva (.*);
+bind imb_cn_array imb_cn_array_sva u_cn_array_sva (.*);
+bind imb_confidence imb_confidence_sva u_confidence_sva (.*);
+bind imb_decision imb_decision_sva u_decision_sva (.*);
+bind imb_stats imb_stats_sva u_stats_sva (.*);
+bind imb_fifo imb_fifo_sva #(
+  .WIDTH(WIDTH),
+  .DEPTH(DEPTH)
+) u_fifo_sva (.*);
+bind imb_ram_1p imb_ram_1p_sva #(
+  .DEPTH(DEPTH),
+  .WIDTH(WIDTH)
+) u_ram_sva (.*);
