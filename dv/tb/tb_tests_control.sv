@@ -21,6 +21,7 @@ module tb_tests_control
     tb_job first;
     bit ok;
     bit error;
+    bit reset_seen;
     logic [31:0] value;
     int unsigned tag;
 
@@ -32,6 +33,7 @@ module tb_tests_control
       tb_top.u_sequencer.ready_percent = 70;
       tb_stream::gap_max = 3;
       first = tb_lib::new_job(code, 200 + iteration, JOB_ZERO, 16'(rand32()));
+      reset_seen = 1'b0;
       fork
         begin
           do begin
@@ -42,13 +44,15 @@ module tb_tests_control
           end while (ok);
         end
         begin
-          while (tb_top.rst_n) begin
+          // a flag, not the reset net, so a short reset inside one read still ends the loop
+          while (!reset_seen) begin
             tb_apb::read(REG_STATUS, value, error);
             tb_apb::read(tb_lib::llr_addr(rand_range(0, code.nb - 1), 0), value, error);
           end
         end
         begin
           tb_lib::cycles(rand_range(20, 700));
+          reset_seen = 1'b1;
           tb_top.apply_reset(rand_range(2, 5), rand_range(1, 9));
           tb_stream::present(first.data[0], first.user[0], first.last[0]);
           tb_apb::read(REG_ID, value, error);
