@@ -38,12 +38,18 @@ def read_list(path):
     return entries
 
 
+def folded(text):
+    return " ".join(text.split())
+
+
 def apply(row, tree):
+    """Find the row's line by its text, white space folded, near its recorded number."""
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
-    if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    old = folded(row["old"])
+    if not (0 <= number < len(lines) and folded(lines[number]) == old):
+        matches = [i for i, text in enumerate(lines) if folded(text) == old]
         if len(matches) != 1:
             return False
         number = matches[0]
