@@ -18,7 +18,7 @@ package tb_lib_pkg;
     static task automatic write_expect(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] data,
                                        input bit expected, output bit error);
       tb_apb::write(addr, data, error);
-      if (error != expected)
+      if (error !== expected)
         tb_error($sformatf("apb: write %h = %h gave PSLVERR %0d, expected %0d", addr, data, error, expected));
     endtask
 
@@ -32,7 +32,7 @@ package tb_lib_pkg;
                                     input logic [31:0] mask);
       logic [31:0] data;
       read_reg(addr, data);
-      if ((data & mask) != (expected & mask))
+      if ((data & mask) !== (expected & mask))
         tb_error($sformatf("apb: read %h = %h, expected %h mask %h", addr, data, expected, mask));
     endtask
 
@@ -161,12 +161,12 @@ package tb_lib_pkg;
       write_reg(REG_CMD, 32'h4);
       for (int index = 0; index < STAT_COUNTERS; index++) begin
         read_reg(APB_ADDR_W'(REG_STAT_BASE + index * 4), value);
-        if (value != expected[index])
+        if (value !== expected[index])
           tb_error($sformatf("statistics: counter %0d is %0d, expected %0d", index, value, expected[index]));
       end
       for (int index = 0; index < HIST_BINS; index++) begin
         read_reg(APB_ADDR_W'(REG_HIST_BASE + index * 4), value);
-        if (value != ((index == bin) ? bin_count : 0))
+        if (value !== ((index == bin) ? bin_count : 0))
           tb_error($sformatf("statistics: bin %0d is %0d, expected %0d", index, value,
                              (index == bin) ? bin_count : 0));
       end

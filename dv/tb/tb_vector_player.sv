@@ -15,7 +15,7 @@ module tb_vector_player
                             input int unsigned line_number);
     bit error;
     tb_apb::write(addr, data, error);
-    if (error != error_expected)
+    if (error !== error_expected)
       tb_error($sformatf("vectors line %0d: write %h = %h gave PSLVERR %0d", line_number, addr, data, error));
   endtask
 
@@ -59,7 +59,7 @@ module tb_vector_player
             tb_apb::read(APB_ADDR_W'(value_a), rdata, error);
             if (error)
               tb_error($sformatf("vectors line %0d: read %h gave PSLVERR", line_number, value_a));
-            if ((rdata & value_c[31:0]) != (value_b[31:0] & value_c[31:0]))
+            if ((rdata & value_c[31:0]) !== (value_b[31:0] & value_c[31:0]))
               tb_error($sformatf("vectors line %0d: read %h = %h, expected %h mask %h", line_number,
                                          value_a, rdata, value_b[31:0], value_c[31:0]));
           end
