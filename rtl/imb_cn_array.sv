@@ -1,38 +1,38 @@
 module imb_cn_array
   import imb_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic [NORM_W-1:0]           norm_i,
-  input  logic                        core_cn_clear_i,
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [NORM_W-1:0] norm_i,
+    input logic              core_cn_clear_i,
 
-  // stage 2 inputs
-  input  logic                        core_cn_valid_s2_i,
-  input  logic [ROW_W-1:0]            core_cn_layer_s2_i,
-  input  logic [SLOTS-1:0]            core_cn_slot_valid_s2_i,
-  input  lane_mask_t                  core_cn_lane_valid_s2_i,
-  input  lane_mask_t                  core_cn_syndrome_s2_i,
-  input  post_word_t [SLOTS-1:0]      shift_cn_word_s2_i,
+    // stage 2 inputs
+    input logic                   core_cn_valid_s2_i,
+    input logic       [ROW_W-1:0] core_cn_layer_s2_i,
+    input logic       [SLOTS-1:0] core_cn_slot_valid_s2_i,
+    input lane_mask_t             core_cn_lane_valid_s2_i,
+    input lane_mask_t             core_cn_syndrome_s2_i,
+    input post_word_t [SLOTS-1:0] shift_cn_word_s2_i,
 
-  // stage 4 outputs, check lane order
-  output logic                        cn_core_valid_s4_o,
-  output delta_word_t [SLOTS-1:0]     cn_core_delta_s4_o
+    // stage 4 outputs, check lane order
+    output logic                    cn_core_valid_s4_o,
+    output delta_word_t [SLOTS-1:0] cn_core_delta_s4_o
 );
 
-  layer_state_t               state_cn_word_s2;
-  logic                       state_cn_valid_s2;
-  logic                       cn_state_write_s2;
+  layer_state_t                         state_cn_word_s2;
+  logic                                 state_cn_valid_s2;
+  logic                                 cn_state_write_s2;
 
-  logic                       cn_valid_s3_q;
-  logic                       cn_write_s3_q;
-  logic [ROW_W-1:0]           cn_layer_s3_q;
-  logic [NORM_W-1:0]          cn_norm_s3_q;
-  logic [SLOTS-1:0]           cn_slot_valid_s3_q;
-  lane_mask_t                 cn_lane_valid_s3_q;
-  layer_state_t               cn_state_word_s3;
+  logic                                 cn_valid_s3_q;
+  logic                                 cn_write_s3_q;
+  logic         [ ROW_W-1:0]            cn_layer_s3_q;
+  logic         [NORM_W-1:0]            cn_norm_s3_q;
+  logic         [ SLOTS-1:0]            cn_slot_valid_s3_q;
+  lane_mask_t                           cn_lane_valid_s3_q;
+  layer_state_t                         cn_state_word_s3;
 
-  logic                       cn_valid_s4_q;
-  delta_t [Z_MAX-1:0][SLOTS-1:0] cnp_delta_s4;
+  logic                                 cn_valid_s4_q;
+  delta_t       [ Z_MAX-1:0][SLOTS-1:0] cnp_delta_s4;
 
   // Layers still in flight when a clear arrives belong to the job that is ending, so they are
   // kept from writing state or marking their layer valid for the next job.
@@ -76,23 +76,23 @@ module imb_cn_array
 
   // check state
   imb_check_state u_check_state (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_ni),
-    .cn_state_clear_i         (core_cn_clear_i),
-    .cn_state_read_layer_s2_i (core_cn_layer_s2_i),
-    .state_cn_read_word_s2_o  (state_cn_word_s2),
-    .state_cn_read_valid_s2_o (state_cn_valid_s2),
-    .cn_state_write_valid_s3_i(cn_write_s3_q),
-    .cn_state_write_layer_s3_i(cn_layer_s3_q),
-    .cn_state_write_word_s3_i (cn_state_word_s3)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .cn_state_clear_i         (core_cn_clear_i),
+      .cn_state_read_layer_s2_i (core_cn_layer_s2_i),
+      .state_cn_read_word_s2_o  (state_cn_word_s2),
+      .state_cn_read_valid_s2_o (state_cn_valid_s2),
+      .cn_state_write_valid_s3_i(cn_write_s3_q),
+      .cn_state_write_layer_s3_i(cn_layer_s3_q),
+      .cn_state_write_word_s3_i (cn_state_word_s3)
   );
 
   // check processors
   for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane
-    post_t [SLOTS-1:0] lane_post_s2;
-    check_state_t      lane_state_s2;
-    logic [SLOTS-1:0]  lane_active_s2;
-    logic [SLOTS-1:0]  lane_active_s3;
+    post_t        [SLOTS-1:0] lane_post_s2;
+    check_state_t             lane_state_s2;
+    logic         [SLOTS-1:0] lane_active_s2;
+    logic         [SLOTS-1:0] lane_active_s3;
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
       assign lane_post_s2[slot] = shift_cn_word_s2_i[slot][lane];
@@ -102,20 +102,20 @@ module imb_cn_array
     assign lane_active_s3 = cn_slot_valid_s3_q & {SLOTS{cn_lane_valid_s3_q[lane]}};
 
     // A layer without state in this job reads as all zero, which expands to zero messages.
-    assign lane_state_s2 = state_cn_valid_s2 ? state_cn_word_s2[lane] : '0;
+    assign lane_state_s2  = state_cn_valid_s2 ? state_cn_word_s2[lane] : '0;
 
     imb_cnp u_cnp (
-      .clk_i                  (clk_i),
-      .array_cnp_norm_s3_i    (cn_norm_s3_q),
-      .array_cnp_load_s2_i    (core_cn_valid_s2_i),
-      .array_cnp_post_s2_i    (lane_post_s2),
-      .array_cnp_active_s2_i  (lane_active_s2),
-      .array_cnp_syndrome_s2_i(core_cn_syndrome_s2_i[lane]),
-      .array_cnp_state_s2_i   (lane_state_s2),
-      .array_cnp_load_s3_i    (cn_valid_s3_q),
-      .array_cnp_active_s3_i  (lane_active_s3),
-      .cnp_array_state_s3_o   (cn_state_word_s3[lane]),
-      .cnp_array_delta_s4_o   (cnp_delta_s4[lane])
+        .clk_i                  (clk_i),
+        .array_cnp_norm_s3_i    (cn_norm_s3_q),
+        .array_cnp_load_s2_i    (core_cn_valid_s2_i),
+        .array_cnp_post_s2_i    (lane_post_s2),
+        .array_cnp_active_s2_i  (lane_active_s2),
+        .array_cnp_syndrome_s2_i(core_cn_syndrome_s2_i[lane]),
+        .array_cnp_state_s2_i   (lane_state_s2),
+        .array_cnp_load_s3_i    (cn_valid_s3_q),
+        .array_cnp_active_s3_i  (lane_active_s3),
+        .cnp_array_state_s3_o   (cn_state_word_s3[lane]),
+        .cnp_array_delta_s4_o   (cnp_delta_s4[lane])
     );
   end
 

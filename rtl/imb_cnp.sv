@@ -1,23 +1,23 @@
 module imb_cnp
   import imb_pkg::*;
 (
-  input  logic                  clk_i,
+    input logic clk_i,
 
-  // stage 2
-  input  logic                  array_cnp_load_s2_i,
-  input  post_t [SLOTS-1:0]     array_cnp_post_s2_i,
-  input  logic [SLOTS-1:0]      array_cnp_active_s2_i,
-  input  logic                  array_cnp_syndrome_s2_i,
-  input  check_state_t          array_cnp_state_s2_i,
+    // stage 2
+    input logic                     array_cnp_load_s2_i,
+    input post_t        [SLOTS-1:0] array_cnp_post_s2_i,
+    input logic         [SLOTS-1:0] array_cnp_active_s2_i,
+    input logic                     array_cnp_syndrome_s2_i,
+    input check_state_t             array_cnp_state_s2_i,
 
-  // stage 3
-  input  logic                  array_cnp_load_s3_i,
-  input  logic [NORM_W-1:0]     array_cnp_norm_s3_i,
-  input  logic [SLOTS-1:0]      array_cnp_active_s3_i,
-  output check_state_t          cnp_array_state_s3_o,
+    // stage 3
+    input  logic                      array_cnp_load_s3_i,
+    input  logic         [NORM_W-1:0] array_cnp_norm_s3_i,
+    input  logic         [ SLOTS-1:0] array_cnp_active_s3_i,
+    output check_state_t              cnp_array_state_s3_o,
 
-  // stage 4
-  output delta_t [SLOTS-1:0]    cnp_array_delta_s4_o
+    // stage 4
+    output delta_t [SLOTS-1:0] cnp_array_delta_s4_o
 );
 
   // Search keys carry an inactive flag above the 7-bit magnitude. An inactive edge is all ones,
@@ -51,13 +51,13 @@ module imb_cnp
   // Candidate a precedes b when its min1 is smaller, or equal with a < b, so exactly one
   // candidate wins and ties go to the lower slots.
   function automatic search_t select(search_set_t candidate);
-    logic [GROUP_SIZE-1:0][GROUP_SIZE-1:0] precedes;
-    logic [GROUP_SIZE-1:0][GROUP_SIZE-1:0] second_first;
-    logic [GROUP_SIZE-1:0]                 winner;
-    logic [KEY_W-1:0]                      second;
-    logic                                  own_second;
-    logic                                  other_second;
-    search_t                               result;
+    logic    [GROUP_SIZE-1:0][GROUP_SIZE-1:0] precedes;
+    logic    [GROUP_SIZE-1:0][GROUP_SIZE-1:0] second_first;
+    logic    [GROUP_SIZE-1:0]                 winner;
+    logic    [     KEY_W-1:0]                 second;
+    logic                                     own_second;
+    logic                                     other_second;
+    search_t                                  result;
 
     for (int a = 0; a < GROUP_SIZE; a++) begin
       for (int b = 0; b < GROUP_SIZE; b++) begin
@@ -76,7 +76,7 @@ module imb_cnp
     for (int a = 0; a < GROUP_SIZE; a++) begin
       winner[a] = &precedes[a];
       if (winner[a]) begin
-        result.min1 = result.min1 | candidate[a].min1;
+        result.min1  = result.min1 | candidate[a].min1;
         result.index = result.index | candidate[a].index;
       end
     end
@@ -123,33 +123,33 @@ module imb_cnp
   function automatic logic [MAG_W-1:0] normalize(logic [QMAG_W-1:0] magnitude,
                                                  logic [NORM_W-1:0] alpha);
     logic [PRODUCT_W-1:0] product;
-    logic [SCALED_W-1:0]  scaled;
+    logic [ SCALED_W-1:0] scaled;
     product = PRODUCT_W'(magnitude) * PRODUCT_W'(alpha);
-    scaled = SCALED_W'(product >> NORM_FRAC_W);
+    scaled  = SCALED_W'(product >> NORM_FRAC_W);
     return (scaled > SCALED_W'(MAG_MAX)) ? MAG_W'(MAG_MAX) : scaled[MAG_W-1:0];
   endfunction
 
-  logic [SLOTS-1:0][ABS_W-1:0]  post_abs_s2;
-  logic [SLOTS-1:0][MAG_W-1:0]  old_magnitude_s2;
-  logic [SLOTS-1:0]             q_sign_s2;
-  logic [SLOTS-1:0][QMAG_W-1:0] q_mag_s2;
-  search_t [LEAVES-1:0]         leaf_s2;
-  search_t [GROUPS-1:0]         group_s2;
-  logic                         parity_s2;
+  logic         [ SLOTS-1:0][ ABS_W-1:0] post_abs_s2;
+  logic         [ SLOTS-1:0][ MAG_W-1:0] old_magnitude_s2;
+  logic         [ SLOTS-1:0]             q_sign_s2;
+  logic         [ SLOTS-1:0][QMAG_W-1:0] q_mag_s2;
+  search_t      [LEAVES-1:0]             leaf_s2;
+  search_t      [GROUPS-1:0]             group_s2;
+  logic                                  parity_s2;
 
-  search_t [GROUPS-1:0]         group_s3_q;
-  logic [SLOTS-1:0]             q_sign_s3_q;
-  logic                         parity_s3_q;
-  check_state_t                 state_old_s3_q;
+  search_t      [GROUPS-1:0]             group_s3_q;
+  logic         [ SLOTS-1:0]             q_sign_s3_q;
+  logic                                  parity_s3_q;
+  check_state_t                          state_old_s3_q;
 
-  search_set_t                  group_set_s3;
-  search_t                      search_s3;
-  logic [MAG_W-1:0]             norm_min1_s3;
-  logic [MAG_W-1:0]             norm_min2_s3;
-  logic [SLOTS-1:0]             sign_new_s3;
-  delta_t [SLOTS-1:0]           delta_s3;
+  search_set_t                           group_set_s3;
+  search_t                               search_s3;
+  logic         [ MAG_W-1:0]             norm_min1_s3;
+  logic         [ MAG_W-1:0]             norm_min2_s3;
+  logic         [ SLOTS-1:0]             sign_new_s3;
+  delta_t       [ SLOTS-1:0]             delta_s3;
 
-  delta_t [SLOTS-1:0]           delta_s4_q;
+  delta_t       [ SLOTS-1:0]             delta_s4_q;
 
   // Q = P - R_old in sign and magnitude
   // |P| is formed while the check state is still being read, which leaves one carry chain
@@ -187,7 +187,7 @@ module imb_cnp
       end
 
       q_sign_s2[slot] = q_neg && (q_abs != '0);
-      q_mag_s2[slot] = (q_abs > SUM_W'(QMAG_MAX)) ? QMAG_W'(QMAG_MAX) : q_abs[QMAG_W-1:0];
+      q_mag_s2[slot]  = (q_abs > SUM_W'(QMAG_MAX)) ? QMAG_W'(QMAG_MAX) : q_abs[QMAG_W-1:0];
     end
   end
 
@@ -257,8 +257,8 @@ module imb_cnp
 
   // new check state
   always_comb begin
-    cnp_array_state_s3_o.min1 = norm_min1_s3;
-    cnp_array_state_s3_o.min2 = norm_min2_s3;
+    cnp_array_state_s3_o.min1  = norm_min1_s3;
+    cnp_array_state_s3_o.min2  = norm_min2_s3;
     cnp_array_state_s3_o.index = search_s3.index;
     cnp_array_state_s3_o.signs = sign_new_s3 & array_cnp_active_s3_i;
   end

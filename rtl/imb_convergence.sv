@@ -1,35 +1,35 @@
 module imb_convergence
   import imb_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic core_conv_clear_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic core_conv_clear_i,
 
-  // stage 1: iteration windows open at their first issue
-  input logic core_conv_valid_s1_i,
-  input logic core_conv_first_s1_i,
-  input logic core_conv_parity_s1_i,
+    // stage 1: iteration windows open at their first issue
+    input logic core_conv_valid_s1_i,
+    input logic core_conv_first_s1_i,
+    input logic core_conv_parity_s1_i,
 
-  // stage 2: checks on the hard decisions as read
-  input logic                   core_conv_valid_s2_i,
-  input logic                   core_conv_parity_s2_i,
-  input logic       [SLOTS-1:0] core_conv_slot_valid_s2_i,
-  input lane_mask_t             core_conv_lane_valid_s2_i,
-  input lane_mask_t             core_conv_syndrome_s2_i,
-  input post_word_t [SLOTS-1:0] shift_conv_word_s2_i,
+    // stage 2: checks on the hard decisions as read
+    input logic                   core_conv_valid_s2_i,
+    input logic                   core_conv_parity_s2_i,
+    input logic       [SLOTS-1:0] core_conv_slot_valid_s2_i,
+    input lane_mask_t             core_conv_lane_valid_s2_i,
+    input lane_mask_t             core_conv_syndrome_s2_i,
+    input post_word_t [SLOTS-1:0] shift_conv_word_s2_i,
 
-  // stage 4: committed write-backs and the last layer of an iteration
-  input logic              post_conv_flip_s4_i,
-  input logic              core_conv_valid_s4_i,
-  input logic              core_conv_last_s4_i,
-  input logic              core_conv_sweep_s4_i,
-  input logic [ITER_W-1:0] core_conv_iter_s4_i,
+    // stage 4: committed write-backs and the last layer of an iteration
+    input logic              post_conv_flip_s4_i,
+    input logic              core_conv_valid_s4_i,
+    input logic              core_conv_last_s4_i,
+    input logic              core_conv_sweep_s4_i,
+    input logic [ITER_W-1:0] core_conv_iter_s4_i,
 
-  // verdict, registered in the cycle of the last write-back
-  output logic              conv_core_verdict_valid_o,
-  output logic              conv_core_converged_o,
-  output logic              conv_core_sweep_o,
-  output logic [ITER_W-1:0] conv_core_iter_o
+    // verdict, registered in the cycle of the last write-back
+    output logic              conv_core_verdict_valid_o,
+    output logic              conv_core_converged_o,
+    output logic              conv_core_sweep_o,
+    output logic [ITER_W-1:0] conv_core_iter_o
 );
 
   // At most two iterations are open at once (the current one and the

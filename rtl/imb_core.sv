@@ -1,35 +1,35 @@
 module imb_core
   import imb_pkg::*;
 (
-  input logic            clk_i,
-  input logic            rst_ni,
-  input bank_cfg_array_t store_cfg_i,
+    input logic            clk_i,
+    input logic            rst_ni,
+    input bank_cfg_array_t store_cfg_i,
 
-  // window hand-off
-  input  job_desc_t                                     ingest_core_desc_i,
-  input  logic                                          ingest_core_desc_valid_i,
-  output logic                                          core_ingest_desc_ready_o,
-  input  window_syndrome_t [ WINDOWS-1:0]               ingest_core_syndrome_i,
-  output window_event_t                                 core_ingest_release_o,
-  output logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
-  input  logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
+    // window hand-off
+    input  job_desc_t                                     ingest_core_desc_i,
+    input  logic                                          ingest_core_desc_valid_i,
+    output logic                                          core_ingest_desc_ready_o,
+    input  window_syndrome_t [ WINDOWS-1:0]               ingest_core_syndrome_i,
+    output window_event_t                                 core_ingest_release_o,
+    output logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
+    input  logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
 
-  // prior table
-  output table_req_t                 core_store_llr_req_o,
-  input  logic       [LLR_ROW_W-1:0] store_core_llr_rdata_i,
+    // prior table
+    output table_req_t                 core_store_llr_req_o,
+    input  logic       [LLR_ROW_W-1:0] store_core_llr_rdata_i,
 
-  // confidence pass
-  output conf_start_t              core_conf_start_o,
-  input  conf_result_t             conf_core_result_i,
-  input  logic         [COL_W-1:0] conf_core_post_col_i,
-  output post_word_t               core_conf_post_word_o,
+    // confidence pass
+    output conf_start_t              core_conf_start_o,
+    input  conf_result_t             conf_core_result_i,
+    input  logic         [COL_W-1:0] conf_core_post_col_i,
+    output post_word_t               core_conf_post_word_o,
 
-  // result token
-  input  logic        [WINDOWS-1:0] decision_core_expired_i,
-  output core_token_t               core_decision_token_o,
-  output logic                      core_decision_token_valid_o,
-  input  logic                      decision_core_token_ready_i,
-  output logic                      core_regfile_busy_o
+    // result token
+    input  logic        [WINDOWS-1:0] decision_core_expired_i,
+    output core_token_t               core_decision_token_o,
+    output logic                      core_decision_token_valid_o,
+    input  logic                      decision_core_token_ready_i,
+    output logic                      core_regfile_busy_o
 );
 
   // cycles charged for a descriptor that is returned without decoding
@@ -368,20 +368,20 @@ module imb_core
   assign core_sched_stop = squash_q || verdict_stop || job_abort;
 
   imb_scheduler u_scheduler (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .core_sched_start_i   (core_sched_start),
-    .core_sched_sweep_i   (core_sched_sweep),
-    .core_sched_stop_i    (core_sched_stop),
-    .core_sched_mb_i      (job_cfg.geometry.mb),
-    .core_sched_cap_i     (job_cfg.iter_cap),
-    .core_sched_mask_i    (job_mask_q),
-    .sched_core_valid_s1_o(sched_core_valid_s1),
-    .sched_core_layer_s1_o(sched_core_layer_s1),
-    .sched_core_iter_s1_o (sched_core_iter_s1),
-    .sched_core_first_s1_o(sched_core_first_s1),
-    .sched_core_last_s1_o (sched_core_last_s1),
-    .sched_core_sweep_s1_o(sched_core_sweep_s1)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .core_sched_start_i   (core_sched_start),
+      .core_sched_sweep_i   (core_sched_sweep),
+      .core_sched_stop_i    (core_sched_stop),
+      .core_sched_mb_i      (job_cfg.geometry.mb),
+      .core_sched_cap_i     (job_cfg.iter_cap),
+      .core_sched_mask_i    (job_mask_q),
+      .sched_core_valid_s1_o(sched_core_valid_s1),
+      .sched_core_layer_s1_o(sched_core_layer_s1),
+      .sched_core_iter_s1_o (sched_core_iter_s1),
+      .sched_core_first_s1_o(sched_core_first_s1),
+      .sched_core_last_s1_o (sched_core_last_s1),
+      .sched_core_sweep_s1_o(sched_core_sweep_s1)
   );
 
   // stage 1 slot lookup
@@ -489,72 +489,72 @@ module imb_core
 
   // datapath
   imb_posterior u_posterior (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_ni),
-    .core_post_init_valid_i   (post_init_valid),
-    .core_post_init_col_i     (post_init_col),
-    .core_post_init_word_i    (post_init_word),
-    .core_post_read_col_i     (core_post_read_col_s1),
-    .post_core_read_word_o    (post_core_read_word_s1),
-    .core_post_wb_valid_i     (core_post_wb_valid_s4),
-    .core_post_wb_slot_valid_i(core_post_wb_slot_valid_s4),
-    .core_post_wb_col_i       (core_post_wb_col_s4),
-    .core_post_wb_delta_i     (shift_post_delta_s4),
-    .post_core_wb_flip_o      (post_core_wb_flip_s4),
-    .conf_post_col_i          (conf_core_post_col_i),
-    .post_conf_word_o         (core_conf_post_word_o)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .core_post_init_valid_i   (post_init_valid),
+      .core_post_init_col_i     (post_init_col),
+      .core_post_init_word_i    (post_init_word),
+      .core_post_read_col_i     (core_post_read_col_s1),
+      .post_core_read_word_o    (post_core_read_word_s1),
+      .core_post_wb_valid_i     (core_post_wb_valid_s4),
+      .core_post_wb_slot_valid_i(core_post_wb_slot_valid_s4),
+      .core_post_wb_col_i       (core_post_wb_col_s4),
+      .core_post_wb_delta_i     (shift_post_delta_s4),
+      .post_core_wb_flip_o      (post_core_wb_flip_s4),
+      .conf_post_col_i          (conf_core_post_col_i),
+      .post_conf_word_o         (core_conf_post_word_o)
   );
 
   imb_shifter_net u_shifter_net (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .z_i           (job_cfg.geometry.z),
-    .fwd_valid_s1_i(sched_core_valid_s1),
-    .fwd_word_s1_i (post_core_read_word_s1),
-    .fwd_shift_s1_i(core_shift_amount_s1),
-    .fwd_word_s2_o (shift_cn_word_s2),
-    .inv_delta_s4_i(cn_core_delta_s4),
-    .inv_shift_s4_i(core_shift_amount_s4),
-    .inv_delta_s4_o(shift_post_delta_s4)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .z_i           (job_cfg.geometry.z),
+      .fwd_valid_s1_i(sched_core_valid_s1),
+      .fwd_word_s1_i (post_core_read_word_s1),
+      .fwd_shift_s1_i(core_shift_amount_s1),
+      .fwd_word_s2_o (shift_cn_word_s2),
+      .inv_delta_s4_i(cn_core_delta_s4),
+      .inv_shift_s4_i(core_shift_amount_s4),
+      .inv_delta_s4_o(shift_post_delta_s4)
   );
 
   imb_cn_array u_cn_array (
-    .clk_i                  (clk_i),
-    .rst_ni                 (rst_ni),
-    .norm_i                 (job_cfg.norm),
-    .core_cn_clear_i        (core_cn_clear),
-    .core_cn_valid_s2_i     (core_cn_valid_s2),
-    .core_cn_layer_s2_i     (layer_s2_q),
-    .core_cn_slot_valid_s2_i(slot_valid_s2_q),
-    .core_cn_lane_valid_s2_i(job_lane_valid_q),
-    .core_cn_syndrome_s2_i  (syndrome_s2_q),
-    .shift_cn_word_s2_i     (shift_cn_word_s2),
-    .cn_core_valid_s4_o     (cn_core_valid_s4),
-    .cn_core_delta_s4_o     (cn_core_delta_s4)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .norm_i                 (job_cfg.norm),
+      .core_cn_clear_i        (core_cn_clear),
+      .core_cn_valid_s2_i     (core_cn_valid_s2),
+      .core_cn_layer_s2_i     (layer_s2_q),
+      .core_cn_slot_valid_s2_i(slot_valid_s2_q),
+      .core_cn_lane_valid_s2_i(job_lane_valid_q),
+      .core_cn_syndrome_s2_i  (syndrome_s2_q),
+      .shift_cn_word_s2_i     (shift_cn_word_s2),
+      .cn_core_valid_s4_o     (cn_core_valid_s4),
+      .cn_core_delta_s4_o     (cn_core_delta_s4)
   );
 
   imb_convergence u_convergence (
-    .clk_i                    (clk_i),
-    .rst_ni                   (rst_ni),
-    .core_conv_clear_i        (job_start),
-    .core_conv_valid_s1_i     (sched_core_valid_s1),
-    .core_conv_first_s1_i     (sched_core_first_s1),
-    .core_conv_parity_s1_i    (sched_core_iter_s1[0]),
-    .core_conv_valid_s2_i     (valid_s2_q),
-    .core_conv_parity_s2_i    (iter_s2_q[0]),
-    .core_conv_slot_valid_s2_i(slot_valid_s2_q),
-    .core_conv_lane_valid_s2_i(job_lane_valid_q),
-    .core_conv_syndrome_s2_i  (syndrome_s2_q),
-    .shift_conv_word_s2_i     (shift_cn_word_s2),
-    .post_conv_flip_s4_i      (post_core_wb_flip_s4),
-    .core_conv_valid_s4_i     (valid_s4_q),
-    .core_conv_last_s4_i      (last_s4_q),
-    .core_conv_sweep_s4_i     (sweep_s4_q),
-    .core_conv_iter_s4_i      (iter_s4_q),
-    .conv_core_verdict_valid_o(conv_core_verdict_valid),
-    .conv_core_converged_o    (conv_core_converged),
-    .conv_core_sweep_o        (conv_core_sweep),
-    .conv_core_iter_o         (conv_core_iter)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .core_conv_clear_i        (job_start),
+      .core_conv_valid_s1_i     (sched_core_valid_s1),
+      .core_conv_first_s1_i     (sched_core_first_s1),
+      .core_conv_parity_s1_i    (sched_core_iter_s1[0]),
+      .core_conv_valid_s2_i     (valid_s2_q),
+      .core_conv_parity_s2_i    (iter_s2_q[0]),
+      .core_conv_slot_valid_s2_i(slot_valid_s2_q),
+      .core_conv_lane_valid_s2_i(job_lane_valid_q),
+      .core_conv_syndrome_s2_i  (syndrome_s2_q),
+      .shift_conv_word_s2_i     (shift_cn_word_s2),
+      .post_conv_flip_s4_i      (post_core_wb_flip_s4),
+      .core_conv_valid_s4_i     (valid_s4_q),
+      .core_conv_last_s4_i      (last_s4_q),
+      .core_conv_sweep_s4_i     (sweep_s4_q),
+      .core_conv_iter_s4_i      (iter_s4_q),
+      .conv_core_verdict_valid_o(conv_core_verdict_valid),
+      .conv_core_converged_o    (conv_core_converged),
+      .conv_core_sweep_o        (conv_core_sweep),
+      .conv_core_iter_o         (conv_core_iter)
   );
 
   // verdicts

@@ -1,28 +1,28 @@
 module imb_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter int unsigned WIDTH   = 8,
+    parameter int unsigned DEPTH   = 4,
+    parameter int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic               push_valid_i,
-  output logic               push_ready_o,
-  input  logic [WIDTH-1:0]   push_data_i,
+    input  logic             push_valid_i,
+    output logic             push_ready_o,
+    input  logic [WIDTH-1:0] push_data_i,
 
-  output logic               pop_valid_o,
-  input  logic               pop_ready_i,
-  output logic [WIDTH-1:0]   pop_data_o,
+    output logic             pop_valid_o,
+    input  logic             pop_ready_i,
+    output logic [WIDTH-1:0] pop_data_o,
 
-  output logic [COUNT_W-1:0] count_o,
-  output logic               full_o
+    output logic [COUNT_W-1:0] count_o,
+    output logic               full_o
 );
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0]   entry_q [DEPTH];
-  logic [PTR_W-1:0]   write_ptr_q;
-  logic [PTR_W-1:0]   read_ptr_q;
+  logic [  WIDTH-1:0] entry_q     [DEPTH];
+  logic [  PTR_W-1:0] write_ptr_q;
+  logic [  PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
   logic               push;
   logic               pop;

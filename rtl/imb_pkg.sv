@@ -125,7 +125,7 @@ package imb_pkg;
   typedef struct packed {
     logic [MB_W-1:0] beats_per_round;
     logic [MB_W-1:0] rounds;
-    logic [Z_W-1:0] z;
+    logic [Z_W-1:0]  z;
     logic [NB_W-1:0] nb;
     logic [MB_W-1:0] mb;
   } geometry_t;
@@ -278,10 +278,10 @@ package imb_pkg;
 
   // check state of one check: normalized minima, index of min1, message signs
   typedef struct packed {
-    logic [SLOTS-1:0] signs;
+    logic [SLOTS-1:0]  signs;
     logic [SLOT_W-1:0] index;
-    logic [MAG_W-1:0] min2;
-    logic [MAG_W-1:0] min1;
+    logic [MAG_W-1:0]  min2;
+    logic [MAG_W-1:0]  min1;
   } check_state_t;
 
   typedef check_state_t [Z_MAX-1:0] layer_state_t;

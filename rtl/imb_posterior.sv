@@ -1,31 +1,31 @@
 module imb_posterior
   import imb_pkg::*;
 (
-  input logic clk_i,
-  // reset feeds only the bound checker, the posteriors are data flops
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic rst_ni,
-  /* verilator lint_on UNUSEDSIGNAL */
+    input logic clk_i,
+    // reset feeds only the bound checker, the posteriors are data flops
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  // initialization, one block-column per cycle
-  input logic                   core_post_init_valid_i,
-  input logic       [COL_W-1:0] core_post_init_col_i,
-  input post_word_t             core_post_init_word_i,
+    // initialization, one block-column per cycle
+    input logic                   core_post_init_valid_i,
+    input logic       [COL_W-1:0] core_post_init_col_i,
+    input post_word_t             core_post_init_word_i,
 
-  // crossbar read, combinational
-  input  logic       [SLOTS-1:0][COL_W-1:0] core_post_read_col_i,
-  output post_word_t [SLOTS-1:0]            post_core_read_word_o,
+    // crossbar read, combinational
+    input  logic       [SLOTS-1:0][COL_W-1:0] core_post_read_col_i,
+    output post_word_t [SLOTS-1:0]            post_core_read_word_o,
 
-  // delta write-back in column lane order
-  input  logic                               core_post_wb_valid_i,
-  input  logic        [SLOTS-1:0]            core_post_wb_slot_valid_i,
-  input  logic        [SLOTS-1:0][COL_W-1:0] core_post_wb_col_i,
-  input  delta_word_t [SLOTS-1:0]            core_post_wb_delta_i,
-  output logic                               post_core_wb_flip_o,
+    // delta write-back in column lane order
+    input  logic                               core_post_wb_valid_i,
+    input  logic        [SLOTS-1:0]            core_post_wb_slot_valid_i,
+    input  logic        [SLOTS-1:0][COL_W-1:0] core_post_wb_col_i,
+    input  delta_word_t [SLOTS-1:0]            core_post_wb_delta_i,
+    output logic                               post_core_wb_flip_o,
 
-  // confidence pass read, combinational
-  input  logic       [COL_W-1:0] conf_post_col_i,
-  output post_word_t             post_conf_word_o
+    // confidence pass read, combinational
+    input  logic       [COL_W-1:0] conf_post_col_i,
+    output post_word_t             post_conf_word_o
 );
 
   localparam int unsigned SUM_W = POST_W + 1;

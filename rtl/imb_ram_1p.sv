@@ -1,15 +1,15 @@
 module imb_ram_1p #(
-  parameter int unsigned DEPTH = 64,
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned DEPTH  = 64,
+    parameter int unsigned WIDTH  = 64,
+    parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              req_i,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  input  logic [WIDTH-1:0]  wmask_i,
-  output logic [WIDTH-1:0]  rdata_o
+    input  logic              clk_i,
+    input  logic              req_i,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    input  logic [ WIDTH-1:0] wmask_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
 `ifdef IMB_SRAM_MACROS
@@ -31,30 +31,30 @@ module imb_ram_1p #(
 
     for (genvar col = 0; col < MACRO_COLS; col++) begin : g_col
       RM_IHPSG13_1P_64x64_c2_bm_bist u_macro (
-        .A_CLK      (clk_i),
-        .A_MEN      (req_i),
-        .A_WEN      (req_i & we_i),
-        .A_REN      (req_i & ~we_i),
-        .A_ADDR     (macro_addr),
-        .A_DIN      (wdata_i[col*MACRO_BITS+:MACRO_BITS]),
-        .A_DLY      (1'b1),
-        .A_DOUT     (macro_rdata[col]),
-        .A_BM       (wmask_i[col*MACRO_BITS+:MACRO_BITS]),
-        .A_BIST_CLK (1'b0),
-        .A_BIST_EN  (1'b0),
-        .A_BIST_MEN (1'b0),
-        .A_BIST_WEN (1'b0),
-        .A_BIST_REN (1'b0),
-        .A_BIST_ADDR(6'd0),
-        .A_BIST_DIN ('0),
-        .A_BIST_BM  ('0)
+          .A_CLK      (clk_i),
+          .A_MEN      (req_i),
+          .A_WEN      (req_i & we_i),
+          .A_REN      (req_i & ~we_i),
+          .A_ADDR     (macro_addr),
+          .A_DIN      (wdata_i[col*MACRO_BITS+:MACRO_BITS]),
+          .A_DLY      (1'b1),
+          .A_DOUT     (macro_rdata[col]),
+          .A_BM       (wmask_i[col*MACRO_BITS+:MACRO_BITS]),
+          .A_BIST_CLK (1'b0),
+          .A_BIST_EN  (1'b0),
+          .A_BIST_MEN (1'b0),
+          .A_BIST_WEN (1'b0),
+          .A_BIST_REN (1'b0),
+          .A_BIST_ADDR(6'd0),
+          .A_BIST_DIN ('0),
+          .A_BIST_BM  ('0)
       );
     end
 
     assign rdata_o = macro_rdata;
 `endif
   end else begin : g_flops
-    logic [WIDTH-1:0] mem_q [DEPTH];
+    logic [WIDTH-1:0] mem_q[DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

@@ -1,24 +1,24 @@
 module imb_scheduler
   import imb_pkg::*;
 (
-  input logic clk_i,
-  input logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // job control
-  input logic                          core_sched_start_i,
-  input logic                          core_sched_sweep_i,
-  input logic                          core_sched_stop_i,
-  input logic [  MB_W-1:0]             core_sched_mb_i,
-  input logic [ITER_W-1:0]             core_sched_cap_i,
-  input logic [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
+    // job control
+    input logic                          core_sched_start_i,
+    input logic                          core_sched_sweep_i,
+    input logic                          core_sched_stop_i,
+    input logic [  MB_W-1:0]             core_sched_mb_i,
+    input logic [ITER_W-1:0]             core_sched_cap_i,
+    input logic [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
 
-  // issue, stage 1
-  output logic              sched_core_valid_s1_o,
-  output logic [ ROW_W-1:0] sched_core_layer_s1_o,
-  output logic [ITER_W-1:0] sched_core_iter_s1_o,
-  output logic              sched_core_first_s1_o,
-  output logic              sched_core_last_s1_o,
-  output logic              sched_core_sweep_s1_o
+    // issue, stage 1
+    output logic              sched_core_valid_s1_o,
+    output logic [ ROW_W-1:0] sched_core_layer_s1_o,
+    output logic [ITER_W-1:0] sched_core_iter_s1_o,
+    output logic              sched_core_first_s1_o,
+    output logic              sched_core_last_s1_o,
+    output logic              sched_core_sweep_s1_o
 );
 
   // The pick is made one cycle ahead and registered, so the history seen by the

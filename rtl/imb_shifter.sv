@@ -1,13 +1,13 @@
 module imb_shifter
   import imb_pkg::*;
 #(
-  parameter int unsigned LANE_BITS = POST_W,
-  parameter bit          INVERSE   = 1'b0
+    parameter int unsigned LANE_BITS = POST_W,
+    parameter bit          INVERSE   = 1'b0
 ) (
-  input  logic [  Z_MAX-1:0][LANE_BITS-1:0] data_i,
-  input  logic [SHIFT_W-1:0]                shift_i,
-  input  logic [    Z_W-1:0]                z_i,
-  output logic [  Z_MAX-1:0][LANE_BITS-1:0] data_o
+    input  logic [  Z_MAX-1:0][LANE_BITS-1:0] data_i,
+    input  logic [SHIFT_W-1:0]                shift_i,
+    input  logic [    Z_W-1:0]                z_i,
+    output logic [  Z_MAX-1:0][LANE_BITS-1:0] data_o
 );
 
   typedef logic [Z_MAX-1:0][LANE_BITS-1:0] lanes_t;

@@ -1,23 +1,23 @@
 module imb_shifter_net
   import imb_pkg::*;
 (
-  input logic           clk_i,
-  // reset feeds only the bound checker, the stage 2 words are data flops
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic           rst_ni,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic [Z_W-1:0] z_i,
+    input logic           clk_i,
+    // reset feeds only the bound checker, the stage 2 words are data flops
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic           rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [Z_W-1:0] z_i,
 
-  // forward: posterior words to check lanes, registered into stage 2
-  input  logic                                fwd_valid_s1_i,
-  input  post_word_t [SLOTS-1:0]              fwd_word_s1_i,
-  input  logic       [SLOTS-1:0][SHIFT_W-1:0] fwd_shift_s1_i,
-  output post_word_t [SLOTS-1:0]              fwd_word_s2_o,
+    // forward: posterior words to check lanes, registered into stage 2
+    input  logic                                fwd_valid_s1_i,
+    input  post_word_t [SLOTS-1:0]              fwd_word_s1_i,
+    input  logic       [SLOTS-1:0][SHIFT_W-1:0] fwd_shift_s1_i,
+    output post_word_t [SLOTS-1:0]              fwd_word_s2_o,
 
-  // inverse: deltas back to column lanes, combinational in stage 4
-  input  delta_word_t [SLOTS-1:0]              inv_delta_s4_i,
-  input  logic        [SLOTS-1:0][SHIFT_W-1:0] inv_shift_s4_i,
-  output delta_word_t [SLOTS-1:0]              inv_delta_s4_o
+    // inverse: deltas back to column lanes, combinational in stage 4
+    input  delta_word_t [SLOTS-1:0]              inv_delta_s4_i,
+    input  logic        [SLOTS-1:0][SHIFT_W-1:0] inv_shift_s4_i,
+    output delta_word_t [SLOTS-1:0]              inv_delta_s4_o
 );
 
   post_word_t [SLOTS-1:0] fwd_word_s1;
@@ -25,23 +25,23 @@ module imb_shifter_net
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     imb_shifter #(
-      .LANE_BITS(POST_W),
-      .INVERSE  (1'b0)
+        .LANE_BITS(POST_W),
+        .INVERSE  (1'b0)
     ) u_fwd_shifter (
-      .data_i (fwd_word_s1_i[slot]),
-      .shift_i(fwd_shift_s1_i[slot]),
-      .z_i    (z_i),
-      .data_o (fwd_word_s1[slot])
+        .data_i (fwd_word_s1_i[slot]),
+        .shift_i(fwd_shift_s1_i[slot]),
+        .z_i    (z_i),
+        .data_o (fwd_word_s1[slot])
     );
 
     imb_shifter #(
-      .LANE_BITS(DELTA_W),
-      .INVERSE  (1'b1)
+        .LANE_BITS(DELTA_W),
+        .INVERSE  (1'b1)
     ) u_inv_shifter (
-      .data_i (inv_delta_s4_i[slot]),
-      .shift_i(inv_shift_s4_i[slot]),
-      .z_i    (z_i),
-      .data_o (inv_delta_s4_o[slot])
+        .data_i (inv_delta_s4_i[slot]),
+        .shift_i(inv_shift_s4_i[slot]),
+        .z_i    (z_i),
+        .data_o (inv_delta_s4_o[slot])
     );
   end
 
