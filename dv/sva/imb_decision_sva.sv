@@ -149,6 +149,11 @@ module imb_decision_sva
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       deadline_expired[window] |-> deadline_running_q[window]);
 
+    a_expired_at_deadline :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      deadline_running_q[window] |-> (deadline_expired[window]
+                                      == (deadline_count_q[window] >= window_deadline[window])));
+
     a_expired_holds :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       previous_expired_q[window] && !previous_close_q[window] && !previous_release_q[window]

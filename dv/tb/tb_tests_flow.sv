@@ -297,6 +297,26 @@ module tb_tests_flow
       end
     end
     tb_info($sformatf("deadline: %0d decoded, %0d timed out", decided, tb_top.u_scoreboard.timeouts));
+
+    // a deadline far below the job bound: the idle decoder admits every job, and each job that
+    // cannot converge expires while it decodes and is decided as a timeout
+    code.deadline = 24;
+    code.iter_cap = 8;
+    tb_lib::program_code(code);
+    tb_lib::commit(1'b0);
+    tb_top.u_latency.clear();
+    tb_top.u_scoreboard.clear_received();
+    for (int index = 0; index < 4; index++) begin
+      job = tb_lib::new_job(code, 160 + index, JOB_STUCK, 16'(rand32()));
+      tb_expect::expect_beat(job.timeout_beat(), BEAT_ALL);
+      tb_lib::send_job(job, 0, ok);
+      tb_lib::drain(5000);
+    end
+    foreach (tb_top.u_latency.latency[index]) begin
+      if (tb_top.u_latency.latency[index] > 24 + 12)
+        tb_error($sformatf("deadline: timeout decided %0d cycles after the last beat, deadline 24",
+                           tb_top.u_latency.latency[index]));
+    end
   endtask
 
   // a round-0 beat with a new tag while both windows are taken
