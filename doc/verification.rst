@@ -139,8 +139,8 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
      - decision stream stalled for 2,000 and 2,500 cycles while syndromes arrive, nothing lost, no timeout, the late
        job after the stall decoded
    * - ``deadline``
-     - deadlines around the job bound with an idle decoder, then a sweep of deadlines with bursts, every job decided
-       once, in order and in time
+     - deadlines around the job bound with an idle decoder, a sweep of deadlines with bursts, every job decided
+       once, in order and in time, then a deadline far below the bound, where every job times out at the ports
    * - ``late_arrival``
      - a round-0 beat with a new tag while both windows are taken is held, not lost
    * - ``framing``
