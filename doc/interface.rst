@@ -471,6 +471,9 @@ updated. Control, status, interrupt and statistics registers are never locked.
    * - 7
      - 1 <= normalization factor <= 16, number of logicals <= 16
 
+Each rule is checked on its own, so one refused commit can set several bits. The column-weight rule counts every
+block-column named by a valid slot of a block-row below MB, including block-columns at or above NB.
+
 Control commands
 ----------------
 
