@@ -9,11 +9,11 @@ SMALL_F := rtl/imb_small.f
 LINT_WAIVERS := rtl/imb_lint.vlt
 VECTORS := $(BUILD)/vectors
 
-.PHONY: all ci lint elab test model-test vectors sim-test mutants synth compare clean
+.PHONY: all ci lint elab test model-test vectors sim-test mutants formal synth compare clean
 
 all: lint elab test
 
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # lint of every shipped build
 lint:
@@ -42,6 +42,17 @@ sim-test:
 # planted faults of the units whose own tests pass
 mutants: vectors
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS)
+
+# proofs at the reduced build; a failed, undecided or unreached result fails the target
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+
+.PHONY: $(FORMAL_PROOFS:%=formal-%)
+
+formal: $(FORMAL_PROOFS:%=formal-%)
+
+$(FORMAL_PROOFS:%=formal-%): formal-%: dv/formal/%.sby
+	mkdir -p $(BUILD)/formal
+	sby -f --prefix $(BUILD)/formal/$* $<
 
 # full-size synthesis at the slow corner: netlist, area and timing reports
 synth:

@@ -1,0 +1,495 @@
+module imb_formal_core
+  import imb_pkg::*;
+#(
+    // 0 job order, 1 converged syndrome, 2 latency bound
+    parameter int unsigned PROPERTY = 0,
+    // 1 drives the fixed test code into both banks, 0 any valid constant bank
+    parameter bit FIXED_CODE = 1'b1,
+    parameter int unsigned CAP_LIMIT = 2,
+    parameter bit READY_ALWAYS = 1'b0,
+    // 1 adds the bounded progress check to the job order property
+    parameter bit PROGRESS = 1'b1
+) (
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input bank_cfg_array_t                      free_cfg_i,
+    input job_desc_t                            ingest_core_desc_i,
+    input logic                                 ingest_core_desc_valid_i,
+    input window_syndrome_t [      WINDOWS-1:0] ingest_core_syndrome_i,
+    input logic             [    LLR_ROW_W-1:0] store_core_llr_rdata_i,
+    input logic             [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i,
+    input logic             [      WINDOWS-1:0] decision_core_expired_i,
+    input logic                                 decision_core_token_ready_i,
+    input logic                                 watch_choose_i
+);
+
+  localparam int unsigned PROPERTY_ORDER = 0;
+  localparam int unsigned PROPERTY_CONVERGED = 1;
+  localparam int unsigned PROPERTY_LATENCY = 2;
+  localparam int unsigned HELD_W = 2;
+  localparam int unsigned AGE_W = 8;
+
+  // fixed test code: MB 2, NB 4, Z 3, one round of two beats
+  localparam int unsigned TEST_MB = 2;
+  localparam int unsigned TEST_NB = 4;
+  localparam int unsigned TEST_Z = 3;
+
+  function automatic bank_cfg_t test_code();
+    bank_cfg_t cfg;
+    cfg = '0;
+    cfg.geometry.mb = MB_W'(TEST_MB);
+    cfg.geometry.nb = NB_W'(TEST_NB);
+    cfg.geometry.z = Z_W'(TEST_Z);
+    cfg.geometry.rounds = MB_W'(1);
+    cfg.geometry.beats_per_round = MB_W'(2);
+    cfg.rows[0][0] = '{valid: 1'b1, col: COL_W'(0), shift: SHIFT_W'(0)};
+    cfg.rows[0][1] = '{valid: 1'b1, col: COL_W'(1), shift: SHIFT_W'(1)};
+    cfg.rows[0][2] = '{valid: 1'b1, col: COL_W'(2), shift: SHIFT_W'(2)};
+    cfg.rows[1][0] = '{valid: 1'b1, col: COL_W'(0), shift: SHIFT_W'(1)};
+    cfg.rows[1][1] = '{valid: 1'b1, col: COL_W'(1), shift: SHIFT_W'(2)};
+    cfg.rows[1][2] = '{valid: 1'b1, col: COL_W'(2), shift: SHIFT_W'(0)};
+    cfg.rows[1][3] = '{valid: 1'b1, col: COL_W'(3), shift: SHIFT_W'(1)};
+    cfg.norm = NORM_RESET;
+    cfg.iter_cap = ITER_W'(CAP_LIMIT);
+    cfg.logicals = LOGICAL_CNT_W'(2);
+    cfg.deadline = DEADLINE_RESET;
+    return cfg;
+  endfunction
+
+  localparam bank_cfg_t TEST_CODE = test_code();
+
+  // commit rules of the interface specification, cap limited for the proof
+  function automatic logic bank_valid(bank_cfg_t cfg);
+    logic ok;
+    logic [NB_MAX-1:0][MB_W:0] weight;
+    ok = (cfg.geometry.mb >= MB_W'(1)) && (cfg.geometry.mb <= MB_W'(MB_MAX))
+         && (cfg.geometry.nb >= NB_W'(1)) && (cfg.geometry.nb <= NB_W'(NB_MAX))
+         && (cfg.geometry.z >= Z_W'(2)) && (cfg.geometry.z <= Z_W'(Z_MAX))
+         && (cfg.geometry.rounds >= MB_W'(1)) && (cfg.geometry.beats_per_round >= MB_W'(1))
+         && ((int'(cfg.geometry.rounds) * int'(cfg.geometry.beats_per_round))
+             == int'(cfg.geometry.mb))
+         && (cfg.iter_cap >= ITER_W'(1)) && (cfg.iter_cap <= ITER_W'(CAP_LIMIT))
+         && (cfg.norm >= NORM_W'(1)) && (cfg.norm <= NORM_W'(16))
+         && (cfg.logicals <= LOGICAL_CNT_W'(LOGICALS));
+    weight = '0;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if ((row < int'(cfg.geometry.mb)) && cfg.rows[row][slot].valid) begin
+          ok = ok && (cfg.rows[row][slot].col < COL_W'(cfg.geometry.nb))
+               && (int'(cfg.rows[row][slot].shift) < int'(cfg.geometry.z));
+          for (int other = 0; other < slot; other++) begin
+            ok = ok && !(cfg.rows[row][other].valid
+                         && (cfg.rows[row][other].col == cfg.rows[row][slot].col));
+          end
+          weight[cfg.rows[row][slot].col] += 1'b1;
+        end
+      end
+    end
+    for (int col = 0; col < NB_MAX; col++) begin
+      ok = ok && (weight[col] <= (MB_W + 1)'(COL_WEIGHT_MAX));
+    end
+    return ok;
+  endfunction
+
+  function automatic logic [CYCLES_W-1:0] job_bound(bank_cfg_t cfg);
+    int unsigned issue;
+    issue = (int'(cfg.geometry.mb) > int'(PIPE_DEPTH)) ? int'(cfg.geometry.mb) : PIPE_DEPTH;
+    return CYCLES_W'(JOB_FIXED_CYCLES + 2 * int'(cfg.geometry.nb)
+                     + (int'(cfg.iter_cap) + 1) * issue + 3 * PIPE_DEPTH);
+  endfunction
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_ni == started_q);
+  end
+
+  // configuration, constant over the whole trace
+  bank_cfg_array_t                           store_cfg;
+  bank_cfg_array_t                           cfg_last_q;
+  logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
+
+  always_ff @(posedge clk_i) begin
+    cfg_last_q <= free_cfg_i;
+  end
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      store_cfg[bank] = FIXED_CODE ? TEST_CODE : free_cfg_i[bank];
+      store_job_cycles[bank] = job_bound(store_cfg[bank]);
+    end
+  end
+
+  always_comb begin
+    if (!FIXED_CODE) begin
+      assume (bank_valid(free_cfg_i[0]));
+      assume (bank_valid(free_cfg_i[1]));
+      if (started_q) begin
+        assume (free_cfg_i == cfg_last_q);
+      end
+    end
+  end
+
+  // unit under proof with the confidence unit as its partner
+  logic                         core_ingest_desc_ready;
+  window_event_t                core_ingest_release;
+  logic          [CYCLES_W-1:0] core_ingest_remaining;
+  table_req_t                   core_store_llr_req;
+  conf_start_t                  core_conf_start;
+  conf_result_t                 conf_core_result;
+  logic          [   COL_W-1:0] conf_core_post_col;
+  post_word_t                   core_conf_post_word;
+  core_token_t                  core_decision_token;
+  logic                         core_decision_token_valid;
+  logic                         core_regfile_busy;
+  table_req_t                   conf_store_support_req;
+
+  imb_core u_core (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .store_cfg_i                (store_cfg),
+      .ingest_core_desc_i         (ingest_core_desc_i),
+      .ingest_core_desc_valid_i   (ingest_core_desc_valid_i),
+      .core_ingest_desc_ready_o   (core_ingest_desc_ready),
+      .ingest_core_syndrome_i     (ingest_core_syndrome_i),
+      .core_ingest_release_o      (core_ingest_release),
+      .core_ingest_remaining_o    (core_ingest_remaining),
+      .store_job_cycles_i         (store_job_cycles),
+      .core_store_llr_req_o       (core_store_llr_req),
+      .store_core_llr_rdata_i     (store_core_llr_rdata_i),
+      .core_conf_start_o          (core_conf_start),
+      .conf_core_result_i         (conf_core_result),
+      .conf_core_post_col_i       (conf_core_post_col),
+      .core_conf_post_word_o      (core_conf_post_word),
+      .decision_core_expired_i    (decision_core_expired_i),
+      .core_decision_token_o      (core_decision_token),
+      .core_decision_token_valid_o(core_decision_token_valid),
+      .decision_core_token_ready_i(decision_core_token_ready_i),
+      .core_regfile_busy_o        (core_regfile_busy)
+  );
+
+  imb_confidence u_confidence (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .core_conf_start_i         (core_conf_start),
+      .conf_core_result_o        (conf_core_result),
+      .conf_core_post_col_o      (conf_core_post_col),
+      .core_conf_post_word_i     (core_conf_post_word),
+      .conf_store_support_req_o  (conf_store_support_req),
+      .store_conf_support_rdata_i(store_conf_support_rdata_i)
+  );
+
+  // handshakes
+  logic desc_take;
+  logic token_take;
+
+  assign desc_take  = ingest_core_desc_valid_i && core_ingest_desc_ready;
+  assign token_take = core_decision_token_valid && decision_core_token_ready_i;
+
+  always_comb begin
+    if (READY_ALWAYS) begin
+      assume (decision_core_token_ready_i);
+    end
+  end
+
+  // descriptor held until taken
+  logic      desc_wait_q;
+  job_desc_t desc_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_wait_q <= 1'b0;
+      desc_last_q <= '0;
+    end else begin
+      desc_wait_q <= ingest_core_desc_valid_i && !core_ingest_desc_ready;
+      desc_last_q <= ingest_core_desc_i;
+    end
+  end
+
+  always_comb begin
+    if (desc_wait_q) begin
+      assume (ingest_core_desc_valid_i);
+      assume (ingest_core_desc_i == desc_last_q);
+    end
+  end
+
+  // windows filled alternately, at most two held
+  logic [ HELD_W-1:0] held_q;
+  logic               next_window_q;
+  logic [WINDOWS-1:0] window_used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      next_window_q <= 1'b0;
+      window_used_q <= '0;
+    end else begin
+      held_q <= held_q + HELD_W'(desc_take) - HELD_W'(token_take);
+      if (desc_take) begin
+        next_window_q <= !next_window_q;
+      end
+      for (int window = 0; window < WINDOWS; window++) begin
+        if (desc_take && (ingest_core_desc_i.window == WIN_W'(window))) begin
+          window_used_q[window] <= 1'b1;
+        end else if (core_ingest_release.valid
+                     && (core_ingest_release.window == WIN_W'(window))) begin
+          window_used_q[window] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (ingest_core_desc_valid_i) begin
+      assume (held_q < HELD_W'(WINDOWS));
+      assume (ingest_core_desc_i.window == next_window_q);
+    end
+  end
+
+  // window contents and deadline levels
+  window_syndrome_t [WINDOWS-1:0] syndrome_last_q;
+  logic             [WINDOWS-1:0] expired_last_q;
+  logic             [WINDOWS-1:0] window_busy;
+  logic                           syndrome_zero;
+
+  always_ff @(posedge clk_i) begin
+    syndrome_last_q <= ingest_core_syndrome_i;
+    expired_last_q  <= decision_core_expired_i;
+  end
+
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      window_busy[window] = window_used_q[window]
+                            || (ingest_core_desc_valid_i
+                                && (ingest_core_desc_i.window == WIN_W'(window)));
+    end
+  end
+
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      if (window_used_q[window] && started_q) begin
+        assume (ingest_core_syndrome_i[window] == syndrome_last_q[window]);
+      end
+      if (decision_core_expired_i[window]) begin
+        assume (window_busy[window]);
+      end
+      if (expired_last_q[window] && window_used_q[window] && started_q) begin
+        assume (decision_core_expired_i[window]);
+      end
+    end
+  end
+
+  // lanes at and above Z are zero, and the zero flag matches the window
+  always_comb begin
+    syndrome_zero = 1'b1;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if ((row < int'(store_cfg[ingest_core_desc_i.bank].geometry.mb))
+            && (lane < int'(store_cfg[ingest_core_desc_i.bank].geometry.z))
+            && ingest_core_syndrome_i[ingest_core_desc_i.window][row][lane]) begin
+          syndrome_zero = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (ingest_core_desc_valid_i) begin
+      for (int row = 0; row < MB_MAX; row++) begin
+        for (int lane = 0; lane < Z_MAX; lane++) begin
+          if (lane >= int'(store_cfg[ingest_core_desc_i.bank].geometry.z)) begin
+            assume (!ingest_core_syndrome_i[ingest_core_desc_i.window][row][lane]);
+          end
+        end
+      end
+      if (!ingest_core_desc_i.frame_error) begin
+        assume (ingest_core_desc_i.zero_syndrome == syndrome_zero);
+      end
+    end
+  end
+
+  // token held until taken
+  logic        token_wait_q;
+  logic        token_shown_q;
+  core_token_t token_last_q;
+  logic        token_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_wait_q  <= 1'b0;
+      token_shown_q <= 1'b0;
+      token_last_q  <= '0;
+    end else begin
+      token_wait_q  <= core_decision_token_valid && !decision_core_token_ready_i;
+      token_shown_q <= core_decision_token_valid && !decision_core_token_ready_i;
+      token_last_q  <= core_decision_token;
+    end
+  end
+
+  assign token_first = core_decision_token_valid && !token_shown_q;
+
+  // one watched job, chosen freely when it is handed over
+  logic                   watch_armed_q;
+  logic                   watch_done_q;
+  logic      [HELD_W-1:0] watch_ahead_q;
+  job_desc_t              watch_desc_q;
+  logic      [ AGE_W-1:0] watch_age_q;
+  logic                   watch_start;
+  logic                   watch_live;
+  logic      [HELD_W-1:0] watch_ahead;
+  job_desc_t              watch_desc;
+  logic                   watch_hit;
+  logic      [ AGE_W-1:0] watch_age;
+
+  assign watch_start = ingest_core_desc_valid_i && !desc_wait_q && watch_choose_i
+                       && !watch_armed_q && !watch_done_q;
+  assign watch_live = watch_armed_q || watch_start;
+  assign watch_ahead = watch_armed_q ? watch_ahead_q : held_q;
+  assign watch_desc = watch_armed_q ? watch_desc_q : ingest_core_desc_i;
+  assign watch_hit = watch_live && token_take && (watch_ahead == '0);
+  assign watch_age = watch_armed_q ? watch_age_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_armed_q <= 1'b0;
+      watch_done_q  <= 1'b0;
+      watch_ahead_q <= '0;
+      watch_desc_q  <= '0;
+      watch_age_q   <= '0;
+    end else begin
+      if (watch_hit) begin
+        watch_armed_q <= 1'b0;
+        watch_done_q  <= 1'b1;
+      end else if (watch_start) begin
+        watch_armed_q <= 1'b1;
+      end
+      if (watch_live) begin
+        watch_ahead_q <= watch_ahead - HELD_W'(token_take);
+        // time waiting behind an earlier token does not count
+        if (token_take) begin
+          watch_age_q <= '0;
+        end else if (watch_age != '1) begin
+          watch_age_q <= watch_age + 1'b1;
+        end
+      end
+      if (watch_start) begin
+        watch_desc_q <= ingest_core_desc_i;
+      end
+    end
+  end
+
+  // properties
+  if (PROPERTY == PROPERTY_ORDER) begin : g_order
+    logic [AGE_W-1:0]    stall_q;
+    logic [CYCLES_W-1:0] progress_bound;
+
+    assign progress_bound = (store_job_cycles[0] > store_job_cycles[1])
+                          ? store_job_cycles[0] : store_job_cycles[1];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stall_q <= '0;
+      end else if (((held_q != '0) || ingest_core_desc_valid_i) && !core_decision_token_valid) begin
+        stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
+      end else begin
+        stall_q <= '0;
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (!token_take || (held_q != '0) || desc_take);
+        assert (!watch_hit || (core_decision_token.tag == watch_desc.tag));
+        assert (!watch_hit || (core_decision_token.outcome == watch_desc.outcome));
+        assert (!watch_hit || (core_decision_token.bank == watch_desc.bank));
+        assert (!watch_hit || (core_decision_token.window == watch_desc.window));
+        assert (!watch_hit || ((core_decision_token.status == STATUS_FRAME_ERROR)
+                               == watch_desc.frame_error));
+        assert (core_ingest_release.valid == token_take);
+        assert (!token_take || (core_ingest_release.window == core_decision_token.window));
+        assert (!token_wait_q || (core_decision_token_valid
+                                  && (core_decision_token == token_last_q)));
+        assert (!PROGRESS || (CYCLES_W'(stall_q) <= progress_bound));
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
+               && core_decision_token.converged && (core_decision_token.iterations != '0));
+      end
+    end
+  end
+
+  if (PROPERTY == PROPERTY_CONVERGED) begin : g_converged
+    post_word_t       [NB_MAX-1:0] post;
+    lane_mask_t       [MB_MAX-1:0] hard_syndrome;
+    window_syndrome_t              token_syndrome;
+    logic                          syndrome_match;
+
+    assign post = u_core.u_posterior.post_q;
+    assign token_syndrome = ingest_core_syndrome_i[core_decision_token.window];
+
+    // syndrome of the hard decision over the test code
+    always_comb begin
+      hard_syndrome = '0;
+      for (int row = 0; row < TEST_MB; row++) begin
+        for (int lane = 0; lane < TEST_Z; lane++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (TEST_CODE.rows[row][slot].valid) begin
+              hard_syndrome[row][lane] ^= post[TEST_CODE.rows[row][slot].col]
+                  [(lane + int'(TEST_CODE.rows[row][slot].shift)) % TEST_Z][POST_W-1];
+            end
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      syndrome_match = 1'b1;
+      for (int row = 0; row < TEST_MB; row++) begin
+        for (int lane = 0; lane < TEST_Z; lane++) begin
+          if (hard_syndrome[row][lane] != token_syndrome[row][lane]) begin
+            syndrome_match = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (!(token_first && (core_decision_token.status == STATUS_DECODED)
+                  && core_decision_token.converged) || syndrome_match);
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        cover (token_first && (core_decision_token.status == STATUS_DECODED)
+               && core_decision_token.converged && (core_decision_token.iterations != '0)
+               && (token_syndrome != '0));
+      end
+    end
+  end
+
+  if (PROPERTY == PROPERTY_LATENCY) begin : g_latency
+    always_comb begin
+      if (rst_ni) begin
+        assert (!watch_live || (CYCLES_W'(watch_age) <= store_job_cycles[watch_desc.bank]));
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
+               && !core_decision_token.converged);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,342 @@
+module imb_formal_decision_mirror_sva
+  import imb_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input core_token_t                   core_decision_token_i,
+    input logic                          core_decision_token_valid_i,
+    input logic                          decision_core_token_ready_o,
+    input bank_event_t                   decision_store_release_o,
+    input logic                          m_axis_tvalid_o,
+    input logic                          m_axis_tready_i,
+    input logic        [AXIS_DATA_W-1:0] m_axis_tdata_o,
+    input logic                          m_axis_tlast_o
+);
+
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned PENDING_W = QUEUE_W + 1;
+  localparam int unsigned STALL_MAX = 2;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic [1:0]       status;
+  } job_entry_t;
+
+  decision_beat_t                 beat;
+  logic                           token_take;
+  logic                           beat_out;
+  job_entry_t                     queue_q    [QUEUE_DEPTH];
+  logic           [  QUEUE_W-1:0] head_q;
+  logic           [  QUEUE_W-1:0] tail_q;
+  logic           [PENDING_W-1:0] pending_q;
+  logic           [          2:0] stall_q;
+
+  assign beat = decision_beat_t'(m_axis_tdata_o);
+  assign token_take = core_decision_token_valid_i && decision_core_token_ready_o;
+  assign beat_out = m_axis_tvalid_o && m_axis_tready_i;
+
+  // tokens taken and not yet sent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      pending_q <= '0;
+    end else begin
+      if (token_take) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (beat_out && (pending_q != '0)) begin
+        head_q <= head_q + 1'b1;
+      end
+      pending_q <= pending_q + PENDING_W'(token_take) - PENDING_W'(beat_out && (pending_q != '0));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_take) begin
+      queue_q[tail_q] <= '{tag: core_decision_token_i.tag, status: core_decision_token_i.status};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else if ((pending_q != '0) && !m_axis_tvalid_o) begin
+      stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
+    end else begin
+      stall_q <= '0;
+    end
+  end
+
+  // every token yields one beat, in order, with its tag
+  a_no_beat_without_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_out |-> (pending_q != '0));
+
+  a_pending_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= PENDING_W'(OUT_FIFO_DEPTH));
+
+  a_beat_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_out && (pending_q != '0)
+    |-> (beat.tag == queue_q[head_q].tag) && (beat.status == queue_q[head_q].status));
+
+  a_beat_presented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stall_q <= 3'(STALL_MAX));
+
+  a_release_with_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_store_release_o.valid == token_take);
+
+  a_release_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (decision_store_release_o.bank == core_decision_token_i.bank));
+
+  a_beat_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(
+      m_axis_tdata_o
+  ));
+
+  a_beat_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axis_tvalid_o |-> m_axis_tlast_o);
+
+endmodule
+
+module imb_formal_core_mirror_sva
+  import imb_pkg::*;
+(
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input bank_cfg_array_t                              store_cfg_i,
+    input job_desc_t                                    ingest_core_desc_i,
+    input logic                                         ingest_core_desc_valid_i,
+    input logic                                         core_ingest_desc_ready_o,
+    input window_syndrome_t [WINDOWS-1:0]               ingest_core_syndrome_i,
+    input window_event_t                                core_ingest_release_o,
+    input logic             [  BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
+    input core_token_t                                  core_decision_token_o,
+    input logic                                         core_decision_token_valid_o,
+    input logic                                         decision_core_token_ready_i,
+    input post_word_t       [ NB_MAX-1:0]               post_q
+);
+
+  localparam int unsigned QUEUE_DEPTH = 4;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned HELD_W = QUEUE_W + 1;
+  localparam int unsigned AGE_W = CYCLES_W + 1;
+
+  logic                    desc_take;
+  logic                    token_take;
+  logic                    token_first;
+  logic                    token_shown_q;
+  job_desc_t               queue_q       [QUEUE_DEPTH];
+  logic      [QUEUE_W-1:0] head_q;
+  logic      [QUEUE_W-1:0] tail_q;
+  logic      [ HELD_W-1:0] held_q;
+  logic      [  AGE_W-1:0] age_q;
+  job_desc_t               oldest;
+  logic                    oldest_live;
+
+  assign desc_take   = ingest_core_desc_valid_i && core_ingest_desc_ready_o;
+  assign token_take  = core_decision_token_valid_o && decision_core_token_ready_i;
+  assign token_first = core_decision_token_valid_o && !token_shown_q;
+
+  // descriptors taken and not yet returned
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      held_q <= '0;
+      token_shown_q <= 1'b0;
+    end else begin
+      if (desc_take) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (token_take && (held_q != '0)) begin
+        head_q <= head_q + 1'b1;
+      end
+      held_q <= held_q + HELD_W'(desc_take) - HELD_W'(token_take && (held_q != '0));
+      token_shown_q <= core_decision_token_valid_o && !decision_core_token_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (desc_take) begin
+      queue_q[tail_q] <= ingest_core_desc_i;
+    end
+  end
+
+  // age of the oldest job, from its hand-off or the previous token, while no token waits
+  assign oldest_live = (held_q != '0) || ingest_core_desc_valid_i;
+  assign oldest = (held_q != '0) ? queue_q[head_q] : ingest_core_desc_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else if (token_take || !oldest_live) begin
+      age_q <= '0;
+    end else if (!core_decision_token_valid_o && (age_q != '1)) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // hard decision syndrome over the bank of the token
+  bank_cfg_t        token_cfg;
+  window_syndrome_t token_syndrome;
+  logic             syndrome_match;
+
+  assign token_cfg = store_cfg_i[core_decision_token_o.bank];
+  assign token_syndrome = ingest_core_syndrome_i[core_decision_token_o.window];
+
+  always_comb begin
+    syndrome_match = 1'b1;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        logic parity;
+        parity = token_syndrome[row][lane];
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          int unsigned column_lane;
+          column_lane = lane + int'(token_cfg.rows[row][slot].shift);
+          if (column_lane >= int'(token_cfg.geometry.z)) begin
+            column_lane = column_lane - int'(token_cfg.geometry.z);
+          end
+          if (token_cfg.rows[row][slot].valid && (column_lane < Z_MAX)) begin
+            parity ^= post_q[token_cfg.rows[row][slot].col][column_lane][POST_W-1];
+          end
+        end
+        if ((row < int'(token_cfg.geometry.mb)) && (lane < int'(token_cfg.geometry.z)) && parity) begin
+          syndrome_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  // every descriptor yields one token, in order, for its window
+  a_no_token_without_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_take |-> (held_q != '0));
+
+  a_token_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && (held_q != '0)
+    |-> (core_decision_token_o.tag == queue_q[head_q].tag)
+        && (core_decision_token_o.outcome == queue_q[head_q].outcome)
+        && (core_decision_token_o.bank == queue_q[head_q].bank)
+        && (core_decision_token_o.window == queue_q[head_q].window)
+        && ((core_decision_token_o.status == STATUS_FRAME_ERROR)
+            == queue_q[head_q].frame_error));
+
+  a_release_with_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_release_o.valid == token_take);
+
+  a_release_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (core_ingest_release_o.window == core_decision_token_o.window));
+
+  a_token_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_decision_token_valid_o && !decision_core_token_ready_i
+    |=> core_decision_token_valid_o && $stable(
+      core_decision_token_o
+  ));
+
+  // converged only when the hard decision reproduces the syndrome
+  a_converged_syndrome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_first && (core_decision_token_o.status == STATUS_DECODED)
+    && core_decision_token_o.converged |-> syndrome_match);
+
+  // latency bound of the oldest job
+  a_latency_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    oldest_live && !core_decision_token_valid_o
+    |-> (age_q <= AGE_W'(store_job_cycles_i[oldest.bank])));
+
+endmodule
+
+module imb_formal_store_mirror_sva
+  import imb_pkg::*;
+(
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input bank_cfg_array_t                    store_cfg_o,
+    input bank_event_t                        ingest_store_bind_i,
+    input bank_event_t                        decision_store_release_i,
+    input logic                               llr_write,
+    input logic            [TABLE_ADDR_W-1:0] llr_addr,
+    input logic                               support_write,
+    input logic            [TABLE_ADDR_W-1:0] support_addr
+);
+
+  localparam int unsigned JOBS_W = 3;
+  localparam int unsigned BANK_ROW_BIT = TABLE_ADDR_W - 1;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic                   bind_hit;
+    logic                   release_hit;
+    logic      [JOBS_W-1:0] jobs_q;
+    logic                   in_use;
+    logic                   held_next;
+    logic                   held_last_q;
+    bank_cfg_t              cfg_last_q;
+
+    assign bind_hit = ingest_store_bind_i.valid && (ingest_store_bind_i.bank == BANK_W'(bank));
+    assign release_hit = decision_store_release_i.valid
+                         && (decision_store_release_i.bank == BANK_W'(bank));
+    assign in_use = (jobs_q != '0) || bind_hit;
+    assign held_next = (jobs_q != '0) && !(release_hit && (jobs_q == JOBS_W'(1))) || bind_hit;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        jobs_q <= '0;
+      end else begin
+        jobs_q <= jobs_q + JOBS_W'(bind_hit) - JOBS_W'(release_hit && (jobs_q != '0));
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_last_q <= 1'b0;
+      end else begin
+        held_last_q <= held_next;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      cfg_last_q <= store_cfg_o[bank];
+    end
+
+    // a bank with a job bound keeps its fields and table rows
+    a_release_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) release_hit |-> (jobs_q != '0));
+
+    a_fields_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_last_q |-> (store_cfg_o[bank] == cfg_last_q));
+
+    a_llr_rows_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_use && llr_write |-> (llr_addr[BANK_ROW_BIT] != BANK_W'(bank)));
+
+    a_support_rows_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_use && support_write |-> (support_addr[BANK_ROW_BIT] != BANK_W'(bank)));
+  end
+
+endmodule
+
+bind imb_decision imb_formal_decision_mirror_sva u_formal_decision_mirror_sva (.*);
+
+bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
+    .*,
+    .post_q(u_posterior.post_q)
+);
+
+bind imb_code_store imb_formal_store_mirror_sva u_formal_store_mirror_sva (
+    .*,
+    .llr_write    (u_llr_ram.req_i && u_llr_ram.we_i),
+    .llr_addr     (u_llr_ram.addr_i),
+    .support_write(u_support_ram.req_i && u_support_ram.we_i),
+    .support_addr (u_support_ram.addr_i)
+);
