@@ -69,13 +69,15 @@ equivalence and gate-level simulation have not been run.
 The CI entry point is `.ci/run`, which installs the Python packages it needs and then runs
 
 ```
-make lint elab test mutants
+make lint elab test
+make -j5 formal
+make mutants
 ```
 
 `make lint` runs Verilator with `-Wall` and slang on the full and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
-small-build tests in Verilator, and `make mutants` runs the planted faults of the units listed in
-dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
+small-build tests in Verilator, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
+depths), and `make mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
 
 Known issues, missed targets and features not yet built are listed in dv/known_issues.txt.
