@@ -9,11 +9,11 @@ SMALL_F := rtl/imb_small.f
 LINT_WAIVERS := rtl/imb_lint.vlt
 VECTORS := $(BUILD)/vectors
 
-.PHONY: all ci lint elab test model-test vectors sim-test mutants formal synth compare clean
+.PHONY: all ci lint elab test model-test vectors sim-test mutants formal coverage synth compare clean
 
 all: lint elab test
 
-ci: lint elab test formal mutants
+ci: lint elab test coverage formal mutants
 
 # lint of every shipped build
 lint:
@@ -42,6 +42,12 @@ sim-test:
 # planted faults of the units whose own tests pass
 mutants: vectors
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS)
+
+# line and branch coverage of the RTL from the Verilator runs
+COVERAGE_SIZES ?= small
+
+coverage: vectors
+	$(PYTHON) dv/coverage_report.py --build $(BUILD)/coverage --vectors $(VECTORS) --seed $(SEED) --verilator-size $(COVERAGE_SIZES)
 
 # proofs at the reduced build; a failed, undecided or unreached result fails the target
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))

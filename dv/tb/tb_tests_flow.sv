@@ -80,6 +80,11 @@ module tb_tests_flow
     tb_lib::cycles(3);
     tb_lib::check_reg(REG_IRQ_STATUS, 32'h0, 32'h1F);
     if (tb_top.irq) tb_error("irq: irq_o high after clearing every cause");
+
+    // snapshot and clear in one write: the snapshot keeps the counts and the live counters restart
+    tb_lib::write_reg(REG_CMD, 32'hC);
+    tb_lib::check_reg(REG_STAT_BASE, 32'(sent), 32'hFFFF_FFFF);
+    tb_lib::check_stats(0, 0, 0, 0, 0, 0, 0, 0);
   endtask
 
   // full-size code, jobs that never converge, one job every 512 cycles

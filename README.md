@@ -49,6 +49,7 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 0.08 ns to spare | `make synth` |
 | Cells and area at full size | none stated | 1,086,651 cells, 53,842 registers, 13.79 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
+| RTL line and branch coverage, reduced build and unit testbenches | 90% | 99.0% lines, 97.3% branches | `make coverage` |
 
 The comparison figures are given in doc/verification.rst. The timing figure is the synthesis tool's estimate; layout,
 equivalence and gate-level simulation have not been run.
@@ -69,7 +70,7 @@ equivalence and gate-level simulation have not been run.
 The CI entry point is `.ci/run`, which installs the Python packages it needs and then runs
 
 ```
-make lint elab test
+make lint elab test coverage
 make -j5 formal
 make mutants
 ```
@@ -77,7 +78,8 @@ make mutants
 `make lint` runs Verilator with `-Wall` and slang on the full and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
-small-build tests in Verilator, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
+small-build tests in Verilator, `make coverage` measures line and branch coverage of the RTL from the Verilator
+runs and fails below 90%, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
 depths), and `make mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
 
 Known issues, missed targets and features not yet built are listed in dv/known_issues.txt.
