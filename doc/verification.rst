@@ -162,9 +162,9 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
      - ties, equal inputs, zero and saturated Q, normalization for every factor, missing minima, inactive slots and
        lanes, random layers with the stored state
 
-Every test runs in the event-driven simulator. Verilator builds only the reduced configuration and the unit
-testbenches in CI, because a full-size Verilator build takes 15 minutes or more on the CI machine, so the full-size
-tests and most replays run in the event-driven simulator alone.
+Every test runs in the event-driven simulator. In CI Verilator builds only the reduced configuration and the unit
+testbenches, because a full-size Verilator build takes several minutes, so the full-size tests and most replays run
+in the event-driven simulator alone.
 
 Assertions
 ----------
@@ -182,8 +182,48 @@ logic and 15 in data paths, at least one of each per unit) to a copy of the tree
 until one fails. These are deliberate test bugs and never part of the design. A build error or a wall-clock time-out
 is no kill. The rows of the units listed in dv/mutants/enabled_units.txt run in CI.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6). The same properties are
+written as concurrent SVA in dv/sva/imb_formal_mirror_sva.sv and run in every top-level test. dv/formal/README.rst
+lists the assumptions of each harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Kind
+   * - ``decision_order``
+     - every token taken yields exactly one decision beat, in token order, with its tag and status
+     - full proof (abc pdr)
+   * - ``core_order``
+     - every descriptor yields exactly one token, in order, for its window, and a token follows within the job bound
+     - full proof (abc pdr), the progress task on a fixed test code
+   * - ``store_hold``
+     - while a bank has a job bound and not yet released, none of its fields changes and no table row of it is
+       written
+     - full proof (abc pdr)
+   * - ``converged``
+     - a decoded token with converged set is presented only when the hard decision reproduces the syndrome
+     - bounded, depth 36, which covers one whole job of the fixed test code
+   * - ``latency``
+     - a token follows the hand-off within the job bound J with no output backpressure
+     - full proof (abc pdr) on a fixed test code with an iteration cap of 2
+
+Every proof passed when last run, in about two minutes with five proofs in parallel.
+
+Coverage
+--------
+
+``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage,
+merges the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its
+reason) and fails below 90%. When last measured it gave 99.0% of lines (783 of 791) and 97.3% of branches (537 of
+552). With the full-size build added (``COVERAGE_SIZES=small,full``) it gave 99.2% and 98.9%.
+
 Not yet run
 -----------
 
-Line and branch coverage of the whole testbench, the full set of SymbiYosys proofs, gate-level simulation, layout and
-equivalence are not part of this release. Their status is kept in dv/known_issues.txt.
+Gate-level simulation, layout and routed-netlist equivalence are not part of this release. Their status, and every
+other open point, is kept in dv/known_issues.txt.
