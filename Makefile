@@ -41,6 +41,7 @@ sim-test:
 
 # planted faults of the units whose own tests pass
 mutants: vectors
+	$(PYTHON) -B dv/mutants/equivalence/prove.py --build $(BUILD)/equivalence
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS)
 
 # line and branch coverage of the RTL from the Verilator runs

@@ -17,6 +17,7 @@ HERE = Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
 ENABLED = HERE / "enabled_units.txt"
 WAIVERS = HERE / "waivers.tsv"
+EQUIVALENT = HERE / "equivalent.txt"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 
@@ -117,6 +118,7 @@ def main():
     vectors = Path(args.vectors).resolve()
     enabled = read_list(ENABLED)
     waivers = read_list(WAIVERS)
+    equivalent = read_list(EQUIVALENT)
     rows = [row for row in read_rows() if row["unit"] in enabled]
     if args.only:
         wanted = set(args.only.split(","))
@@ -128,14 +130,16 @@ def main():
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state, test in pool.map(lambda row: run_row(row, build, vectors), rows):
-            if state == "survived" and row["id"] in waivers:
+            if state == "survived" and row["id"] in equivalent:
+                state = "equivalent"
+            elif state == "survived" and row["id"] in waivers:
                 state = "waived"
             print(f"{row['id']}  {row['unit']:12} {state:9} {test:24} {row['file']}:{row['line']}",
                   flush=True)
             outcomes.append(state)
 
     counts = {state: outcomes.count(state) for state in
-              ("killed", "survived", "waived", "no build", "line gone", "time-out")}
+              ("killed", "equivalent", "survived", "waived", "no build", "line gone", "time-out")}
     print("mutants: " + ", ".join(f"{count} {state}" for state, count in counts.items()))
     bad = counts["survived"] + counts["time-out"] + counts["line gone"]
     return 1 if bad else 0
