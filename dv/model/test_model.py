@@ -182,17 +182,17 @@ def reference_decode(rows, nb, z, priors, syndrome, supports, norm, cap, depth):
     masks = [set(c for c, _ in row) for row in rows]
     state, history, last = {}, [], {}
     first, last_issue, satisfied, flips, pending = {}, {}, {}, {}, {}
-    iteration, todo, cycle = 1, list(range(len(rows))), 0
+    iteration, unissued, cycle = 1, list(range(len(rows))), 0
     while True:
-        if todo:
+        if unissued:
             recent = set()
             for when, mask in history:
                 if 1 <= cycle - when <= depth - 1:
                     recent |= mask
-            eligible = [r for r in todo if r not in last or cycle - last[r] >= depth]
+            eligible = [r for r in unissued if r not in last or cycle - last[r] >= depth]
             if eligible:
                 r = min(eligible, key=lambda x: (len(masks[x] & recent), x))
-                todo.remove(r)
+                unissued.remove(r)
                 history.append((cycle, masks[r]))
                 last[r] = cycle
                 first.setdefault(iteration, cycle)
@@ -200,8 +200,8 @@ def reference_decode(rows, nb, z, priors, syndrome, supports, norm, cap, depth):
                 deltas, ok = reference_layer(p, rows, r, z, syndrome, state, norm)
                 satisfied[iteration] = satisfied.get(iteration, True) and ok
                 pending[cycle + depth - 1] = deltas
-                if not todo and iteration < cap:
-                    iteration, todo = iteration + 1, list(range(len(rows)))
+                if not unissued and iteration < cap:
+                    iteration, unissued = iteration + 1, list(range(len(rows)))
         if cycle in pending:
             flipped = False
             for k, d in pending.pop(cycle).items():
@@ -210,7 +210,7 @@ def reference_decode(rows, nb, z, priors, syndrome, supports, norm, cap, depth):
                 p[k] = after
             flips[cycle] = flipped
         for k in list(last_issue):
-            if last_issue[k] + depth - 1 != cycle or (k == iteration and todo):
+            if last_issue[k] + depth - 1 != cycle or (k == iteration and unissued):
                 continue
             stable = not any(flips.get(t, False) for t in range(first[k], cycle + 1))
             if satisfied[k] and stable:
