@@ -226,8 +226,9 @@ Coverage
 
 ``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage,
 merges the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its
-reason) and fails below 90%. When last measured it gave 99.0% of lines (783 of 791) and 97.3% of branches (537 of
-552). With the full-size build added (``COVERAGE_SIZES=small,full``) it gave 99.2% and 98.9%.
+reason) and fails below 90%. When last measured it gave 99.7% of lines (789 of 791) and 97.6% of branches (539 of
+552). An earlier run with the full-size build added (``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the
+statistics clear was tested.
 
 Not yet run
 -----------
