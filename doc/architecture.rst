@@ -86,7 +86,8 @@ by its valid slots. Lanes at and above Z take no part in anything.
 Job flow
 --------
 
-Ingest writes detector bits into the window buffer it owns and, at the close of a job, queues a descriptor (tag,
+Beats from the port pass through a two-entry input slice, so that ``s_axis_tready_o`` comes from a flop. Ingest
+takes beats from the head of the slice, writes detector bits into the window buffer it owns and, at the close of a job, queues a descriptor (tag,
 outcome word, bank, window, frame-error flag, zero-syndrome flag) for the decoder and starts the window's deadline
 counter in the decision unit. The decoder takes descriptors in order. It returns frame-error jobs and jobs whose
 window has already expired at once, and decodes the others: it initializes the posteriors from the bank's LLR table
@@ -281,8 +282,8 @@ Latency budget
 
    * - Step
      - Cycles
-   * - window hand-off
-     - 2
+   * - input slice and window hand-off
+     - 3
    * - posterior initialization
      - NB + 2 = 26
    * - 32 iterations of 8 issue cycles
@@ -296,7 +297,11 @@ Latency budget
    * - decision and output register
      - 3
    * - total
-     - 335, bounded by J = 340, against 448
+     - 336, bounded by J = 340, against 448
+
+For any geometry the steps add up to 12 + 2 NB + cap max(MB, D) + MB + 3 D cycles, which
+J(b) = 16 + 2 NB + (cap + 1) max(MB, D) + 3 D bounds with at least 4 cycles to spare, so the input slice needed no
+change of J(b).
 
 The admission rule of the interface specification holds a job's last beat until the decoder's remaining work plus
 the new job's bound fits its deadline, so the bound also holds for jobs that arrive after a long stall of the decision

@@ -11,49 +11,61 @@ the architecture manual (doc/architecture.rst).
 Parameters
 ----------
 
-The full build and the reduced build used for proofs differ only in the package limits below. The register map and
-the stream layouts are the same in both. In the reduced build the geometry fields are held at the widths the
-reduced limits need, so a larger value written there is truncated.
+The full build, the layout build and the reduced build used for proofs differ only in the package limits below. The
+register map and the stream layouts are the same in all three. In the layout and reduced builds the geometry fields
+are held at the widths their limits need, so a larger value written there is truncated.
 
 .. list-table::
    :header-rows: 1
 
    * - Parameter
      - Full build
+     - Layout build
      - Reduced build
      - Meaning
    * - ``Z_MAX``
      - 64
+     - 16
      - 4
      - largest lifting size
    * - ``MB_MAX``
+     - 8
      - 8
      - 3
      - largest number of block-rows (layers)
    * - ``NB_MAX``
      - 24
+     - 24
      - 6
      - largest number of block-columns
    * - ``SLOTS``
+     - 12
      - 12
      - 4
      - circulant slots per block-row
    * - ``COL_WEIGHT_MAX``
      - 6
      - 6
+     - 6
      - circulants per block-column
    * - ``ITER_CAP_MAX``
+     - 32
      - 32
      - 32
      - largest iteration cap
    * - ``LOGICALS``
      - 16
      - 16
+     - 16
      - logical supports
    * - ``PIPE_DEPTH`` (D)
      - 4
      - 4
+     - 4
      - decoder pipeline depth
+
+The file lists are ``rtl/imb.f`` (full), ``rtl/imb_layout.f`` (layout, ``IMB_LAYOUT``) and ``rtl/imb_small.f``
+(reduced, ``IMB_SMALL``).
 
 Ports
 -----
@@ -138,6 +150,9 @@ Ports
      - 1
      - always 1, every decision is a packet of one beat
 
+Every output is driven by a flop, so no input reaches an output in the same cycle. Inputs are sampled at the rising
+edge of ``clk_i`` only.
+
 Syndrome stream
 ---------------
 
@@ -169,28 +184,36 @@ The detector bits of a beat of round 0 are its raw bits. The detector bits of be
 bits of beat k XOR the raw bits of beat k - BPR. The zero-syndrome flag of a job is set when every detector bit of
 the window (block-rows below MB, lanes below Z) is zero.
 
-A job is bound to the active configuration bank in the cycle its first beat is accepted. It is framed, decoded and
-decided with that bank, whatever commits happen later.
+A job is bound to the active configuration bank in the cycle its first beat is taken by ingest. It is framed, decoded
+and decided with that bank, whatever commits happen later.
 
 Acceptance
 ~~~~~~~~~~
 
-``s_axis_tready_o`` is low while ``rst_ni`` is low, until the first successful commit, and whenever the presented
-beat cannot be taken in that cycle. A beat that starts a job needs a free window buffer and ``CTRL.enable`` = 1. The
-last beat of a job is accepted only when the admission rule below holds. Beats are never dropped by backpressure.
-Beats are dropped only by the framing rules.
+Beats accepted at the port enter an input slice of two entries, and ingest takes them from the slice in order, at most
+one per cycle. A beat accepted in cycle t can be taken by ingest in cycle t + 1 at the earliest. ``s_axis_tready_o``
+is a flop. It is low while ``rst_ni`` is low and until the first successful commit, and after that it is high exactly
+when the slice holds at most one beat at the start of the cycle, so a beat presented while TREADY is high always has
+room. With ingest taking a beat every cycle the port accepts one beat per cycle, and when ingest stops taking beats
+the port accepts at most two more and then holds TREADY low.
+
+Everything below that speaks of a beat being taken, held or dropped refers to ingest at the head of the slice. A
+beat that starts a job needs a free window buffer and ``CTRL.enable`` = 1. The last beat of a job is taken only when
+the admission rule below holds. A beat that cannot be taken waits at the head of the slice. Beats are never dropped
+by backpressure. Beats are dropped only by the framing rules.
 
 Admission rule
 ~~~~~~~~~~~~~~
 
-The last beat of a job of bank b is accepted when the decoder is idle, or when R + J(b) <= DEADLINE(b), where R is
-the decoder's upper bound on the cycles it still needs for the jobs already handed to it, and
-J(b) = 16 + 2 NB + (cap + 1) max(MB, D) + 3 D is the worst-case time of one job of bank b from its last beat to its
-decision with the decoder idle. At the job period of 512 cycles the decoder is idle when a job's last beat arrives, so
-the rule never stalls. After a long stall of the decision stream it holds the aggregator until the queued job's
-remaining time allows the new job to meet its deadline, so a job that arrives within the arrival rule is never timed
-out by the block's own backlog. An idle decoder always admits, so a DEADLINE below J(b) produces timeouts rather than
-a stream that never completes.
+The last beat of a job of bank b is taken when the decoder is idle, or when R + J(b) <= DEADLINE(b), where R is the
+decoder's upper bound on the cycles it still needs for the jobs already handed to it, and J(b) = 16 + 2 NB + (cap + 1)
+max(MB, D) + 3 D is the worst-case time of one job of bank b from the acceptance of its last beat at the port to its
+decision with the decoder idle. The input slice adds one cycle to the path, which J(b) already covers (the
+architecture manual gives the budget). At the job period of 512 cycles the decoder is idle when a job's last beat
+arrives, so the rule never stalls. After a long stall of the decision stream it holds the aggregator until the queued
+job's remaining time allows the new job to meet its deadline, so a job that arrives within the arrival rule is never
+timed out by the block's own backlog. An idle decoder always admits, so a DEADLINE below J(b) produces timeouts rather
+than a stream that never completes.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -286,8 +309,8 @@ reports converged 0 and the cap as its iteration count.
 Latency and deadline
 --------------------
 
-Decision latency is counted from the cycle in which a job's last beat is accepted to the first cycle in which its
-decision beat is valid on ``m_axis``. With no output backpressure and last beats at least 512 cycles apart, every job
+Decision latency is counted from the cycle in which a job's last beat is accepted at the port to the first cycle in
+which its decision beat is valid on ``m_axis``. With no output backpressure and last beats at least 512 cycles apart, every job
 is decided within J(b) cycles, 340 at full size (MB 8, NB 24, Z 64) with an iteration cap of 32, against the
 requirement of 448 cycles. The measured figure is given in the README with the test that measured it.
 
@@ -299,15 +322,31 @@ the expiry is a normal result. A timeout decision is a reject. The reset value o
 within 448 cycles of its last beat when no output backpressure occurs.
 
 Backpressure on ``m_axis`` fills the output FIFO (4 beats), then holds the decoder's finished result, then both
-window buffers, and finally holds ``s_axis_tready_o`` low. Deadline counters do not advance while the output FIFO is
+window buffers, then the input slice, and finally holds ``s_axis_tready_o`` low. Deadline counters do not advance while the output FIFO is
 full, so a stall of the decision stream never turns queued jobs into timeouts.
 
 Registers
 ---------
 
 Registers are 32 bits wide at word-aligned byte addresses. Unused bits read 0 and ignore writes. Byte strobes are
-honoured. Accesses complete without wait states, except accesses to the LLR and support tables, which wait with
-``pready_o`` low while the decoder uses the table RAM (at most one initialization or confidence pass, 30 cycles).
+honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
+
+.. list-table:: Wait states
+   :header-rows: 1
+
+   * - Access
+     - Wait states
+   * - write below 0x100, write to the configuration flop fields (0x100 to 0x3FF)
+     - none
+   * - read below 0x100 (control, status, interrupt and statistics registers)
+     - one; the read data is registered in the first cycle of the access phase
+   * - read of the configuration flop fields
+     - none
+   * - an access refused with ``pslverr_o``
+     - the same as an accepted access of that kind
+   * - LLR and support tables
+     - at least one, and more while the decoder uses the table RAM (at most one initialization or confidence pass,
+       30 cycles)
 
 .. list-table:: Register map
    :header-rows: 1
@@ -411,7 +450,8 @@ writing 1. Frame error and tag gap are set when ingest detects them, timeout whe
 ``m_axis``, commit done and commit error when a commit ends.
 
 Commands written to CMD act in the cycle after the APB access completes, and ``irq_o`` follows its IRQ_STATUS bit
-one cycle later. A read that follows a command write already sees the command's effect.
+one cycle later. A read that follows a command write already sees the command's effect, because local read data is
+registered in the access phase, not in the setup phase.
 
 The reset value of the normalization factor is 14/16. At 12/16 the fixed-point decoder misses the 10% agreement
 with floating point on the bivariate-bicycle test code (``make compare``), because truncation weakens small messages.
@@ -434,7 +474,7 @@ which software edits through the configuration addresses. After reset bank 0 is 
 1. ``STATUS.busy`` is set and the shadow bank is checked against the rules below. A failed check writes the failed
    rules to COMMIT_ERROR, sets ``IRQ_STATUS.commit_error`` and ends the commit with the active bank unchanged.
 2. The shadow bank becomes active in the cycle after the check passes, and ``STATUS.configured`` is set. A job whose
-   first beat is accepted in a later cycle binds to the new bank. Jobs already bound keep the old bank.
+   first beat is taken by ingest in a later cycle binds to the new bank. Jobs already bound keep the old bank.
 3. The commit waits until every job bound to the old bank has been decided.
 4. The new active bank is copied into the old one: the register fields in one cycle, then the 48 table rows (24 of the
    LLR table and 24 of the support table, read and written in idle RAM cycles). The shadow then equals the active
@@ -479,7 +519,9 @@ Control commands
 
 ``CTRL.enable`` is sampled when a job would start. Clearing it lets a job already open run to its end, and no new job
 starts until it is set again. ``CMD.flush`` closes a partly received job at once as a frame error with outcome 0 and
-ends discard. No beat is accepted in the cycle in which the flush acts. A flush with no job open has no other effect.
+ends discard. No beat is taken from the input slice in the cycle in which the flush acts. The flush does not empty the
+slice: beats held there are taken afterwards under the framing rules, starting from idle. A flush with no job open
+has no other effect.
 
 Statistics
 ----------
@@ -507,12 +549,12 @@ Concurrent requests
    * - APB table access and the commit copy
      - A table write is refused while a commit is busy. A read is served before the copy's next RAM cycle, which
        delays the copy by one cycle.
-   * - Commit taking effect and a job's first beat in the same cycle
+   * - Commit taking effect and a job's first beat taken in the same cycle
      - The job binds to the bank that was active in that cycle, which is the old bank.
-   * - Flush and a beat in the same cycle
-     - The flush acts and the beat is not accepted in that cycle.
+   * - Flush and a beat at the head of the input slice in the same cycle
+     - The flush acts and the beat stays in the slice, to be taken later from idle.
    * - Flush and TLAST
-     - A TLAST beat accepted before the flush cycle closes its job normally, and the flush then finds no open job.
+     - A TLAST beat taken before the flush cycle closes its job normally, and the flush then finds no open job.
    * - Deadline expiry and job completion
      - A result presented in the expiry cycle is a normal result. A job still running after it is returned as a
        timeout.
@@ -526,8 +568,8 @@ Concurrent requests
 Reset
 -----
 
-``rst_ni`` resets the whole block, which has one clock domain. Reset empties the window buffers, the decoder and the
-output FIFO, discards any job in flight without a decision, clears all control state, statistics and interrupts, and
+``rst_ni`` resets the whole block, which has one clock domain. Reset empties the input slice, the window buffers, the
+decoder and the output FIFO, discards any job in flight and any beat held in the slice without a decision, clears all control state, statistics and interrupts, and
 returns every register to its reset value with both banks invalid. The table RAM contents are not reset. While
 ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low, so no port accepts a transfer.
 The first cycle after reset accepts an APB access normally. The syndrome stream is accepted once a commit has

@@ -6,6 +6,11 @@ package imb_pkg;
   localparam int unsigned MB_MAX = 3;
   localparam int unsigned NB_MAX = 6;
   localparam int unsigned SLOTS = 4;
+`elsif IMB_LAYOUT
+  localparam int unsigned Z_MAX = 16;
+  localparam int unsigned MB_MAX = 8;
+  localparam int unsigned NB_MAX = 24;
+  localparam int unsigned SLOTS = 12;
 `else
   localparam int unsigned Z_MAX = 64;
   localparam int unsigned MB_MAX = 8;

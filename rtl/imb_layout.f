@@ -1,0 +1,2 @@
++define+IMB_LAYOUT
+-f rtl/imb.f
