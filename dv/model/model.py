@@ -330,6 +330,8 @@ class Block:
 
     def apb_write(self, addr, data):
         """Returns PSLVERR."""
+        if addr & 3:
+            return 1
         if addr == REG_CTRL:
             self.enable = data & 1
             return 0
@@ -364,6 +366,8 @@ class Block:
 
     def apb_read(self, addr):
         """Returns (PRDATA, PSLVERR)."""
+        if addr & 3:
+            return 0, 1
         if addr == REG_ID:
             return ID_VALUE, 0
         if addr == REG_CTRL:

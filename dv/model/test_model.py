@@ -423,6 +423,19 @@ def test_commit_rules():
     assert block.commit_error == (1 << m.CERR_SHIFT) | (1 << m.CERR_SLOT_DUP)
 
 
+def test_refused_reads_and_writes():
+    block = small_block()
+    for addr in (0x01C, 0x080, 0x110, 0x180, 0x400, m.REG_LLR_BASE + 64 * 6, m.REG_SUPPORT_BASE + 128 * 6):
+        assert block.apb_read(addr) == (0, 1)
+        assert block.apb_write(addr, 0xFFFFFFFF) == 1
+    for addr in (m.REG_CTRL + 2, m.REG_OUTCOME_MAP + 1, m.REG_SLOT_BASE + 3, m.REG_LLR_BASE + 1):
+        before = block.apb_read(addr & ~3)
+        assert block.apb_read(addr)[1] == 1
+        assert block.apb_write(addr, 0) == 1
+        assert block.apb_read(addr & ~3) == before
+    assert block.apb_read(m.REG_CMD) == (0, 0)
+
+
 def test_commit_mid_job_keeps_the_old_bank():
     block = small_block()
     beat(block, 1)

@@ -41,9 +41,9 @@ class Session:
         return error
 
     def read(self, addr, mask=0xFFFFFFFF):
+        """R expects an accepted read, E one refused with PSLVERR."""
         data, error = self.block.apb_read(addr)
-        assert not error, f"read of {addr:#x} would fail"
-        self.lines.append(f"R {addr:04x} {data & mask:08x} {mask:08x}")
+        self.lines.append(f"{'E' if error else 'R'} {addr:04x} {data & mask:08x} {mask:08x}")
         return data
 
     def commit(self):
@@ -549,6 +549,19 @@ def test_regs(rng):
         assert s.write(addr, 0xFFFFFFFF) == 1
     s.read(m.REG_ID)
     s.read(m.REG_COMMIT_ERROR)
+    unmapped = [0x01C, 0x038, 0x03C, 0x080, 0x0FC, 0x110, 0x13C, 0x180, 0x1FC, 0x400, 0xFFC,
+                m.REG_LLR_BASE + 64 * b.build.nb_max, 0x1FFC, m.REG_SUPPORT_BASE + 128 * b.build.nb_max, 0x3FFC]
+    for addr in unmapped:
+        s.read(addr)
+
+    s.note("misaligned: refused, the data is not specified")
+    misaligned = [0x001, 0x006, 0x00F, 0x012, 0x043, 0x101, 0x142, 0x203, 0x1001, 0x2002]
+    for addr in misaligned:
+        s.read(addr, 0)
+        assert s.write(addr, 0xFFFFFFFF) == 1
+    s.read(m.REG_IRQ_STATUS)
+    s.read(m.REG_OUTCOME_MAP)
+    s.read(m.REG_SLOT_BASE)
 
     s.note("write one to clear")
     code = codes.gross_code()

@@ -51,14 +51,14 @@ module tb_vector_player
           if (fields != 3) tb_error($sformatf("vectors line %0d: bad write", line_number));
           else apb_expect(APB_ADDR_W'(value_a), 32'(value_b), op == "X", line_number);
         end
-        "R": begin
+        "R", "E": begin
           fields = $sscanf(line, "%s %h %h %h", op, value_a, value_b, value_c);
           if (fields != 4) begin
             tb_error($sformatf("vectors line %0d: bad read", line_number));
           end else begin
             tb_apb::read(APB_ADDR_W'(value_a), rdata, error);
-            if (error)
-              tb_error($sformatf("vectors line %0d: read %h gave PSLVERR", line_number, value_a));
+            if (error !== (op == "E"))
+              tb_error($sformatf("vectors line %0d: read %h gave PSLVERR %0d", line_number, value_a, error));
             if ((rdata & value_c[31:0]) !== (value_b[31:0] & value_c[31:0]))
               tb_error($sformatf("vectors line %0d: read %h = %h, expected %h mask %h", line_number,
                                          value_a, rdata, value_b[31:0], value_c[31:0]));
