@@ -114,7 +114,9 @@ Testbenches
 The top-level testbench (dv/tb) drives APB with a bus-functional master, the syndrome stream with an aggregator model
 that inserts random gaps, and takes decisions with a factory-sequencer model that applies random or scripted
 backpressure. A scoreboard compares every decision beat bit for bit and in order, and a cycle watchdog fails a test
-that stops making progress. The same testbench runs in the event-driven simulator and in Verilator. Two unit
+that stops making progress. A port monitor checks the wait states of every APB access against the interface
+specification in every test. In the port tests it also checks that no output moves between clock edges and that
+``s_axis_tready_o`` agrees with some occupancy of the two-entry input slice. The same testbench runs in the event-driven simulator and in Verilator. Two unit
 testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their own.
 
 .. list-table:: Tests run by ``make test``
@@ -125,7 +127,7 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
    * - ``replay_*``
      - one per model vector file: zero syndrome, trapping set, threshold equal and one below, outcome map, zero
        logicals, code switch with a job in flight, framing errors at one and eight rounds, commit errors, register
-       map, random jobs on bb144, bb90_r2 and hgp16, convergence at iterations 1 to 6, self-hazard codes of one and
+       map with unmapped and misaligned reads refused, random jobs on bb144, bb90_r2 and hgp16, convergence at iterations 1 to 6, self-hazard codes of one and
        two block-rows, small codes, full size, and the check-only sweep at caps 1 and 2
    * - ``smoke``
      - random traffic, gaps and backpressure, a code switch, statistics, histogram and interrupts
@@ -156,6 +158,29 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
    * - ``timeout``
      - expiry while decoding, swept across the end of the job, and while queued (the expired level is forced at the
        top level, see the known issues)
+   * - ``port_burst``, ``port_toggle``
+     - beats back to back through whole jobs at one beat per cycle, and TVALID low between beats with every beat
+       accepted in the cycle it is presented
+   * - ``port_slice_full``
+     - enable 0 and both windows taken: exactly two beats accepted after ingest stops, TREADY low until a window
+       is free, nothing lost
+   * - ``port_admission``
+     - a last beat held in the input slice by the admission rule behind a long job and after a 2,000-cycle stall of
+       the decision stream, then taken, no timeout
+   * - ``port_rule_a``
+     - rule a with both windows taken, the new job's first beat waits in the slice
+   * - ``port_flush``
+     - flush with a last beat held in the slice, which is then dropped from idle or starts a job closed by rule d
+   * - ``port_reset``
+     - resets with beats held in the slice, no decision from them before or after the reset
+   * - ``port_first_cycle``
+     - an APB read or write and a beat in the first cycle after reset
+   * - ``apb_waits``
+     - reset values, read data and wait states of every register group, tables idle and while decoding, reads right
+       behind commit, snapshot, clear and flush
+   * - ``apb_errors``
+     - PSLVERR, read data and wait states of unmapped, misaligned and read-only accesses, and of accesses while a
+       commit is busy
    * - ``unit_shifter``
      - every lifting size and shift, forward and inverse, lanes above Z zero, the stage-2 register
    * - ``unit_cn_array``

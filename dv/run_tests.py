@@ -37,6 +37,16 @@ TESTS = [
     ("timeout", "small"),
     ("latency", "full"),
     ("throughput", "full"),
+    ("port_burst", "small"),
+    ("port_toggle", "small"),
+    ("port_slice_full", "small"),
+    ("port_admission", "small"),
+    ("port_rule_a", "small"),
+    ("port_flush", "small"),
+    ("port_reset", "small"),
+    ("port_first_cycle", "small"),
+    ("apb_waits", "small"),
+    ("apb_errors", "small"),
 ]
 
 # unit testbenches: name, file list, top

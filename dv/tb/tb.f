@@ -12,4 +12,5 @@ dv/tb/tb_port_sva.sv
 dv/tb/tb_vector_player.sv
 dv/tb/tb_tests_flow.sv
 dv/tb/tb_tests_control.sv
+dv/tb/tb_tests_ports.sv
 dv/tb/tb_top.sv
