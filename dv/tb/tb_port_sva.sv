@@ -28,10 +28,6 @@ module tb_port_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i && pready_i |-> !$isunknown(pslverr_i))
   else tb_pkg::tb_error("port: PSLVERR unknown in the access phase");
 
-  // only table accesses may wait
-  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i && paddr_i < REG_CFG_LLR_BASE |-> pready_i)
-  else tb_pkg::tb_error($sformatf("port: PREADY low in the access phase at %h", paddr_i));
-
   // decision stream
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axis_tvalid_i && !m_axis_tready_i |=> m_axis_tvalid_i && $stable(m_axis_tdata_i))

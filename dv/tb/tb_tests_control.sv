@@ -163,11 +163,12 @@ module tb_tests_control
     if (value[2] != 1'b0) tb_error("disable: active bank did not switch");
     tb_lib::check_reg(REG_COMMIT_ERROR, 32'h0, 32'hFF);
 
-    // no new job while enable is 0
+    // no new job while enable is 0; the beat may wait in the input slice
     job = tb_lib::new_job(code, 6, JOB_ZERO, 16'h0001);
     tb_stream::present(job.data[0], job.user[0], job.last[0]);
-    tb_stream::wait_accept(100, ok);
-    if (ok) tb_error("disable: a job started with enable 0");
+    tb_lib::cycles(100);
+    status(value);
+    if (value[3]) tb_error("disable: a job started with enable 0");
     tb_lib::expect_job(job);
     fork
       tb_lib::set_enable(1'b1);
