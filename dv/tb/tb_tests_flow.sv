@@ -238,6 +238,8 @@ module tb_tests_flow
     int unsigned bound;
     int unsigned deadline;
     int unsigned decided;
+    int unsigned since_close;
+    longint unsigned earliest_close;
     decision_beat_t beat;
 
     code = small_code(2);
@@ -292,12 +294,22 @@ module tb_tests_flow
       tb_lib::drain(5000);
       foreach (tb_top.u_latency.latency[index]) begin
         beat = tb_top.u_scoreboard.received[index];
-        if (beat.status == STATUS_DECODED && tb_top.u_latency.latency[index] > deadline + 4)
+
+        // the admission rule may hold a last beat in the input slice, but only while the job before it still
+        // needs more than DEADLINE - J cycles, so the job closes no earlier than that
+        since_close = tb_top.u_latency.latency[index];
+        if (index > 0) begin
+          earliest_close = tb_top.u_scoreboard.received_cycle[index-1] + bound;
+          earliest_close -= (earliest_close > deadline + 4) ? deadline + 4 : earliest_close;
+          if (tb_top.u_scoreboard.received_cycle[index] - since_close < earliest_close)
+            since_close = int'(tb_top.u_scoreboard.received_cycle[index] - earliest_close);
+        end
+        if (beat.status == STATUS_DECODED && since_close > deadline + 4)
           tb_error($sformatf("deadline: job decoded %0d cycles after its last beat, deadline %0d",
-                             tb_top.u_latency.latency[index], deadline));
-        if (beat.status == STATUS_TIMEOUT && tb_top.u_latency.latency[index] > deadline + 12)
+                             since_close, deadline));
+        if (beat.status == STATUS_TIMEOUT && since_close > deadline + 12)
           tb_error($sformatf("deadline: timeout decided %0d cycles after the last beat, deadline %0d",
-                             tb_top.u_latency.latency[index], deadline));
+                             since_close, deadline));
         if (beat.status == STATUS_DECODED) decided++;
       end
     end
