@@ -10,6 +10,7 @@ rtl/imb_cn_array.sv
 rtl/imb_scheduler.sv
 rtl/imb_convergence.sv
 rtl/imb_core.sv
+rtl/imb_ingest_slice.sv
 rtl/imb_ingest.sv
 rtl/imb_regfile.sv
 rtl/imb_commit_check.sv

@@ -46,6 +46,12 @@ module imb_ingest
   } frame_state_e;
 
   typedef struct packed {
+    logic last;
+    logic [TUSER_W-1:0] user;
+    lane_mask_t lanes;
+  } slice_beat_t;
+
+  typedef struct packed {
     logic [OUTCOME_W-1:0] outcome;
     logic [ROUND_W-1:0] round;
     logic [TAG_W-1:0] tag;
@@ -64,6 +70,13 @@ module imb_ingest
       round: '0,
       first_round: 1'b1
   };
+
+  slice_beat_t                         port_slice_beat;
+  slice_beat_t                         slice_ingest_beat;
+  logic                                slice_ingest_valid;
+  logic                                ingest_slice_ready;
+  logic             [     TUSER_W-1:0] slice_ingest_user;
+  logic                                slice_ingest_last;
 
   frame_state_e                        state_q;
   frame_state_e                        state_d;
@@ -119,8 +132,30 @@ module imb_ingest
   logic             [DESC_COUNT_W-1:0] desc_count;
   logic                                desc_full;
 
+  // input slice
+  assign port_slice_beat.last  = s_axis_tlast_i;
+  assign port_slice_beat.user  = s_axis_tuser_i;
+  assign port_slice_beat.lanes = s_axis_tdata_i[Z_MAX-1:0];
+
+  imb_ingest_slice #(
+      .WIDTH($bits(slice_beat_t))
+  ) u_slice (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .store_configured_i  (store_configured_i),
+      .port_slice_valid_i  (s_axis_tvalid_i),
+      .port_slice_ready_o  (s_axis_tready_o),
+      .port_slice_data_i   (port_slice_beat),
+      .slice_ingest_valid_o(slice_ingest_valid),
+      .ingest_slice_ready_i(ingest_slice_ready),
+      .slice_ingest_data_o (slice_ingest_beat)
+  );
+
+  assign slice_ingest_user = slice_ingest_beat.user;
+  assign slice_ingest_last = slice_ingest_beat.last;
+
   // beat fields
-  assign beat_user = beat_user_t'(s_axis_tuser_i);
+  assign beat_user = beat_user_t'(slice_ingest_user);
   assign frame_open = (state_q == FRAME_OPEN);
   assign beat_bank = frame_open ? job_bank_q : store_active_bank_i;
   assign beat_mb = store_cfg_i[beat_bank].geometry.mb;
@@ -133,15 +168,15 @@ module imb_ingest
   end
 
   // detector formation
-  assign beat_raw = s_axis_tdata_i[Z_MAX-1:0] & lane_valid;
+  assign beat_raw = slice_ingest_beat.lanes & lane_valid;
   assign beat_detector = count_beat.first_round ? beat_raw : (beat_raw ^ raw_q[count_beat.position]);
   assign beat_detector_zero = (beat_detector == '0);
 
   // position in the job
   assign beat_final = (MB_W'(count_beat.beat) == beat_mb - MB_W'(1));
   assign position_last = (MB_W'(count_beat.position) == beat_bpr - MB_W'(1));
-  assign beat_closes = s_axis_tlast_i || beat_final;
-  assign beat_good = s_axis_tlast_i && beat_final;
+  assign beat_closes = slice_ingest_last || beat_final;
+  assign beat_good = slice_ingest_last && beat_final;
 
   // admission gate for a job's last beat
   // An idle core always admits, so a deadline below the job bound yields
@@ -151,7 +186,7 @@ module imb_ingest
                      || (gate_need <= GATE_W'(store_cfg_i[beat_bank].deadline));
 
   // framing rules
-  assign beat_present = s_axis_tvalid_i && store_configured_i;
+  assign beat_present = slice_ingest_valid;
   assign flush = regfile_ingest_flush_i;
 
   always_comb begin
@@ -181,7 +216,7 @@ module imb_ingest
   assign drop_beat = beat_present && !flush
                      && ((frame_open && rule_b) || (!frame_open && !start_candidate));
   assign beat_accept = take_beat || drop_beat;
-  assign s_axis_tready_o = beat_accept;
+  assign ingest_slice_ready = beat_accept;
 
   // frame state
   always_comb begin
@@ -198,7 +233,7 @@ module imb_ingest
       state_d  = FRAME_OPEN;
     end else if (beat_accept) begin
       state_en = 1'b1;
-      state_d  = s_axis_tlast_i ? FRAME_IDLE : FRAME_DISCARD;
+      state_d  = slice_ingest_last ? FRAME_IDLE : FRAME_DISCARD;
     end
   end
 
@@ -317,7 +352,7 @@ module imb_ingest
 
   always_comb begin
     close_desc.tag = start_fire ? beat_user.tag : job_tag_q;
-    close_desc.outcome = (close_taken && s_axis_tlast_i) ? beat_user.outcome : '0;
+    close_desc.outcome = (close_taken && slice_ingest_last) ? beat_user.outcome : '0;
     close_desc.bank = start_fire ? store_active_bank_i : job_bank_q;
     close_desc.window = start_fire ? next_window_q : job_window_q;
     close_desc.frame_error = !(close_taken && beat_good);
