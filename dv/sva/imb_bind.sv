@@ -43,6 +43,9 @@ bind imb_top imb_axis_sva #(
 
 bind imb_regfile imb_regfile_sva u_regfile_sva (.*);
 bind imb_ingest imb_ingest_sva u_ingest_sva (.*);
+bind imb_ingest_slice imb_ingest_slice_sva #(
+  .WIDTH(WIDTH)
+) u_slice_sva (.*);
 bind imb_code_store imb_code_store_sva u_code_store_sva (.*);
 bind imb_core imb_core_sva u_core_sva (.*);
 bind imb_posterior imb_posterior_sva u_posterior_sva (.*);

@@ -4,10 +4,6 @@ module imb_ingest_sva
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                           s_axis_tvalid_i,
-    input logic                           s_axis_tready_o,
-    input logic             [TUSER_W-1:0] s_axis_tuser_i,
-    input logic                           s_axis_tlast_i,
     input logic                           regfile_ingest_enable_i,
     input logic                           regfile_ingest_flush_i,
     input bank_cfg_array_t                store_cfg_i,
@@ -23,14 +19,18 @@ module imb_ingest_sva
     input ingest_event_t                  ingest_event_o,
 
     // internal
-    input logic close_taken,
-    input logic gate_open,
-    input logic desc_push_ready
+    input logic               slice_ingest_valid,
+    input logic               ingest_slice_ready,
+    input logic [TUSER_W-1:0] slice_ingest_user,
+    input logic               slice_ingest_last,
+    input logic               close_taken,
+    input logic               gate_open,
+    input logic               desc_push_ready
 );
 
   localparam int unsigned FLIGHT_W = $clog2(WINDOWS + 1);
 
-  logic                      beat_accept;
+  logic                      beat_taken;
   logic                      job_open_q;
   logic       [FLIGHT_W-1:0] in_flight_q;
   logic       [ WINDOWS-1:0] handed_q;
@@ -42,9 +42,9 @@ module imb_ingest_sva
   logic       [   TAG_W-1:0] beat_tag;
   lane_mask_t                desc_lane_valid;
 
-  assign beat_accept = s_axis_tvalid_i && s_axis_tready_o;
-  assign beat_tag = s_axis_tuser_i[TAG_W-1:0];
-  assign beat_round = s_axis_tuser_i[TAG_W+:ROUND_W];
+  assign beat_taken = slice_ingest_valid && ingest_slice_ready;
+  assign beat_tag   = slice_ingest_user[TAG_W-1:0];
+  assign beat_round = slice_ingest_user[TAG_W+:ROUND_W];
 
   // job and window bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -82,16 +82,16 @@ module imb_ingest_sva
     end
   end
 
-  // stream acceptance
-  assert property (@(posedge clk_i) !rst_ni |-> !s_axis_tready_o)
-  else $error("tready high in reset");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_configured_i |-> !s_axis_tready_o)
-  else $error("tready high before the first good commit");
+  // beats taken from the slice
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !store_configured_i |-> !slice_ingest_valid)
+  else $error("beat at the slice head before the first good commit");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    regfile_ingest_flush_i |-> !s_axis_tready_o)
-  else $error("beat accepted in a flush cycle");
+    regfile_ingest_flush_i |-> !ingest_slice_ready)
+  else $error("beat taken from the slice in a flush cycle");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ingest_slice_ready |-> slice_ingest_valid)
+  else $error("ready to the slice without a beat at its head");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     regfile_ingest_flush_i |=> !ingest_event_o.busy)
@@ -99,8 +99,8 @@ module imb_ingest_sva
 
   // job start
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ingest_store_bind_o.valid |-> beat_accept && (beat_round == '0) && regfile_ingest_enable_i)
-  else $error("job started without an accepted round-0 beat while enabled");
+    ingest_store_bind_o.valid |-> beat_taken && (beat_round == '0) && regfile_ingest_enable_i)
+  else $error("job started without a round-0 beat taken while enabled");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ingest_store_bind_o.valid |-> (ingest_store_bind_o.bank == store_active_bank_i))
@@ -189,21 +189,24 @@ module imb_ingest_sva
   end
 
   logic unused_fields;
-  assign unused_fields = ^{s_axis_tuser_i, ingest_decision_close_o.bank};
+  assign unused_fields = ^{slice_ingest_user, ingest_decision_close_o.bank};
 
   // framing cases seen
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     ingest_decision_close_o.valid && !ingest_event_o.frame_error);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    ingest_decision_close_o.valid && ingest_event_o.frame_error && !beat_accept && s_axis_tvalid_i);
+    ingest_decision_close_o.valid && ingest_event_o.frame_error && !beat_taken && slice_ingest_valid);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) regfile_ingest_flush_i && job_open_q);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_ingest_flush_i && job_open_q && slice_ingest_valid);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) ingest_event_o.tag_gap);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    s_axis_tvalid_i && s_axis_tlast_i && !s_axis_tready_o && job_open_q && !gate_open);
+    slice_ingest_valid && slice_ingest_last && !ingest_slice_ready && job_open_q && !gate_open);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     ingest_store_bind_o.valid && ingest_decision_close_o.valid);

@@ -3,6 +3,7 @@ dv/sva/imb_axis_sva.sv
 dv/sva/imb_fifo_sva.sv
 dv/sva/imb_ram_1p_sva.sv
 dv/sva/imb_regfile_sva.sv
+dv/sva/imb_ingest_slice_sva.sv
 dv/sva/imb_ingest_sva.sv
 dv/sva/imb_code_store_sva.sv
 dv/sva/imb_core_sva.sv
