@@ -41,8 +41,8 @@ Units
      - ``imb_code_store``, ``imb_commit_check``
      - two configuration banks, commit check, bank drain tracking, re-sync copy, LLR and support tables
    * - syndrome ingest
-     - ``imb_ingest``
-     - stream framing and errors, detector formation, two window buffers, bank binding, admission rule
+     - ``imb_ingest``, ``imb_ingest_slice``
+     - input slice, stream framing and errors, detector formation, two window buffers, bank binding, admission rule
    * - decoder core
      - ``imb_core``
      - job intake, posterior initialization, pipeline control, result tokens, timeouts
@@ -95,6 +95,10 @@ one block-column per cycle, runs iterations until convergence or the iteration c
 hands one result token to the decision unit. The window is released in the cycle the decision unit takes the token.
 The decision unit forms the decision beat and writes it to the output FIFO, and the statistics count it when it
 leaves on ``m_axis``.
+
+The slice (``imb_ingest_slice``) registers TREADY from its occupancy after the current cycle and from the code
+store's configured flag. TREADY therefore first rises in the cycle after ``STATUS.configured`` is set. The framing
+logic of ingest sees only the registered head entry, and its take signal returns to the slice as a ready.
 
 Number formats
 --------------
