@@ -27,34 +27,38 @@ module imb_ingest_slice #(
   logic               spare_en;
   logic [COUNT_W-1:0] count_q;
   logic [COUNT_W-1:0] count_d;
+  logic               count_en;
+  logic [COUNT_W-1:0] count_next;
   logic               ready_q;
   logic               ready_d;
   logic               push;
   logic               pop;
 
   assign push = port_slice_valid_i && ready_q;
-  assign pop  = slice_ingest_valid_o && ingest_slice_ready_i;
+  assign pop = slice_ingest_valid_o && ingest_slice_ready_i;
 
   // occupancy
-  always_comb begin
-    count_d = count_q;
-    if (push && !pop) begin
-      count_d = count_q + COUNT_W'(1);
-    end else if (pop && !push) begin
-      count_d = count_q - COUNT_W'(1);
-    end
-  end
-
-  // A full slice at the start of a cycle already holds TREADY low, so a push
-  // never meets a count of two.
-  assign ready_d = store_configured_i && (count_d < COUNT_W'(DEPTH));
+  assign count_en = (push != pop);
+  assign count_d = push ? count_q + COUNT_W'(1) : count_q - COUNT_W'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+    end else if (count_en) begin
+      count_q <= count_d;
+    end
+  end
+
+  // registered ready
+  // TREADY is computed from the occupancy after this cycle. A full slice at the
+  // start of a cycle therefore never meets a push.
+  assign count_next = count_en ? count_d : count_q;
+  assign ready_d = store_configured_i && (count_next < COUNT_W'(DEPTH));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      count_q <= count_d;
       ready_q <= ready_d;
     end
   end
