@@ -192,10 +192,10 @@ Acceptance
 
 Beats accepted at the port enter an input slice of two entries, and ingest takes them from the slice in order, at most
 one per cycle. A beat accepted in cycle t can be taken by ingest in cycle t + 1 at the earliest. ``s_axis_tready_o``
-is a flop. It is low while ``rst_ni`` is low and until the first successful commit, and after that it is high exactly
-when the slice holds at most one beat at the start of the cycle, so a beat presented while TREADY is high always has
-room. With ingest taking a beat every cycle the port accepts one beat per cycle, and when ingest stops taking beats
-the port accepts at most two more and then holds TREADY low.
+is a flop. It is low while ``rst_ni`` is low and until the cycle after ``STATUS.configured`` is first set, and after
+that it is high exactly when the slice holds at most one beat at the start of the cycle, so a beat presented while
+TREADY is high always has room. With ingest taking a beat every cycle the port accepts one beat per cycle, and when
+ingest stops taking beats the port accepts at most two more and then holds TREADY low.
 
 Everything below that speaks of a beat being taken, held or dropped refers to ingest at the head of the slice. A
 beat that starts a job needs a free window buffer and ``CTRL.enable`` = 1. The last beat of a job is taken only when
@@ -210,10 +210,10 @@ decoder's upper bound on the cycles it still needs for the jobs already handed t
 max(MB, D) + 3 D is the worst-case time of one job of bank b from the acceptance of its last beat at the port to its
 decision with the decoder idle. The input slice adds one cycle to the path, which J(b) already covers (the
 architecture manual gives the budget). At the job period of 512 cycles the decoder is idle when a job's last beat
-arrives, so the rule never stalls. After a long stall of the decision stream it holds the aggregator until the queued
-job's remaining time allows the new job to meet its deadline, so a job that arrives within the arrival rule is never
-timed out by the block's own backlog. An idle decoder always admits, so a DEADLINE below J(b) produces timeouts rather
-than a stream that never completes.
+arrives, so the rule never stalls. After a long stall of the decision stream it holds the job's last beat at the head
+of the input slice, and the aggregator once the slice is full, until the queued job's remaining time allows the new
+job to meet its deadline, so a job that arrives within the arrival rule is never timed out by the block's own backlog.
+An idle decoder always admits, so a DEADLINE below J(b) produces timeouts rather than a stream that never completes.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -315,11 +315,13 @@ is decided within J(b) cycles, 340 at full size (MB 8, NB 24, Z 64) with an iter
 requirement of 448 cycles. The measured figure is given in the README with the test that measured it.
 
 Each window buffer has a deadline counter. It is cleared and started when ingest closes the job held in the window,
-counts every cycle in which the output FIFO is not full, and expires when it reaches the DEADLINE of the job's bank.
-A job whose window expires before the decoder takes it is returned undecoded as a timeout. A job whose window expires
-while it is being decoded is stopped and returned as a timeout within 8 cycles. A result completed in the cycle of
-the expiry is a normal result. A timeout decision is a reject. The reset value of DEADLINE, 432, keeps every decision
-within 448 cycles of its last beat when no output backpressure occurs.
+counts every cycle in which the output FIFO is not full, and expires when it reaches the DEADLINE of the job's bank. A
+last beat held at the head of the input slice by the admission rule adds its waiting time to the decision latency,
+because the deadline counter starts only when ingest takes the beat. A job whose window expires before the decoder
+takes it is returned undecoded as a timeout. A job whose window expires while it is being decoded is stopped and
+returned as a timeout within 8 cycles. A result completed in the cycle of the expiry is a normal result. A timeout
+decision is a reject. The reset value of DEADLINE, 432, keeps every decision within 448 cycles of its last beat when
+no output backpressure occurs.
 
 Backpressure on ``m_axis`` fills the output FIFO (4 beats), then holds the decoder's finished result, then both
 window buffers, then the input slice, and finally holds ``s_axis_tready_o`` low. Deadline counters do not advance while the output FIFO is
