@@ -92,7 +92,7 @@ Ports
    * - ``paddr_i``
      - in
      - 14
-     - APB4 byte address, bits 1:0 ignored
+     - APB4 byte address, word-aligned
    * - ``pwdata_i``
      - in
      - 32
@@ -197,10 +197,11 @@ that it is high exactly when the slice holds at most one beat at the start of th
 TREADY is high always has room. With ingest taking a beat every cycle the port accepts one beat per cycle, and when
 ingest stops taking beats the port accepts at most two more and then holds TREADY low.
 
-Everything below that speaks of a beat being taken, held or dropped refers to ingest at the head of the slice. A
-beat that starts a job needs a free window buffer and ``CTRL.enable`` = 1. The last beat of a job is taken only when
-the admission rule below holds. A beat that cannot be taken waits at the head of the slice. Beats are never dropped
-by backpressure. Beats are dropped only by the framing rules.
+Everything below that speaks of a beat being taken, held or dropped refers to ingest at the head of the slice. A beat
+that starts a job needs a free window buffer and ``CTRL.enable`` = 1. A beat that would close a job under rule d, rule
+e or the good rule below, including a beat that starts and closes a job at once, is taken only when the admission rule
+below holds. A beat that cannot be taken waits at the head of the slice. Beats are never dropped by backpressure.
+Beats are dropped only by the framing rules.
 
 Admission rule
 ~~~~~~~~~~~~~~
@@ -213,7 +214,8 @@ architecture manual gives the budget). At the job period of 512 cycles the decod
 arrives, so the rule never stalls. After a long stall of the decision stream it holds the job's last beat at the head
 of the input slice, and the aggregator once the slice is full, until the queued job's remaining time allows the new
 job to meet its deadline, so a job that arrives within the arrival rule is never timed out by the block's own backlog.
-An idle decoder always admits, so a DEADLINE below J(b) produces timeouts rather than a stream that never completes.
+The arrival rule asks that the last beats of consecutive jobs are accepted at the port at least 512 cycles apart. An
+idle decoder always admits, so a DEADLINE below J(b) produces timeouts rather than a stream that never completes.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -246,10 +248,11 @@ the presented beat is checked in the order of the table. The first rule that app
      - beat MB-1 with TLAST
      - The job is closed normally.
 
-In idle, a beat with round index 0 starts a job. Any other beat is dropped and, unless it carries TLAST, ingest moves
-to discard. In discard, a beat with round index 0 and a tag other than that of the last job started starts a new job.
-Every other beat is dropped, and a dropped TLAST beat returns ingest to idle. A lost last beat upstream therefore
-costs one decision, not two.
+A beat that starts a job is also checked against rules d, e and good, so a starting beat with TLAST closes its job at
+once, as a frame error unless MB is 1. In idle, a beat with round index 0 starts a job. Any other beat is dropped and,
+unless it carries TLAST, ingest moves to discard. In discard, a beat with round index 0 and a tag other than that of
+the last job started starts a new job. Every other beat is dropped, and a dropped TLAST beat returns ingest to idle. A
+lost last beat upstream therefore costs one decision, not two.
 
 Every job closed by ingest, normally or as a frame error, yields exactly one decision beat. A frame-error job is not
 decoded. Its decision carries status frame error and its raw outcome word, or 0 when it was closed without a TLAST
@@ -318,14 +321,16 @@ Each window buffer has a deadline counter. It is cleared and started when ingest
 counts every cycle in which the output FIFO is not full, and expires when it reaches the DEADLINE of the job's bank. A
 last beat held at the head of the input slice by the admission rule adds its waiting time to the decision latency,
 because the deadline counter starts only when ingest takes the beat. A job whose window expires before the decoder
-takes it is returned undecoded as a timeout. A job whose window expires while it is being decoded is stopped and
-returned as a timeout within 8 cycles. A result completed in the cycle of the expiry is a normal result. A timeout
-decision is a reject. The reset value of DEADLINE, 432, keeps every decision within 448 cycles of its last beat when
-no output backpressure occurs.
+takes it is returned undecoded as a timeout. A job whose window expires while it is being decoded is stopped, and the
+decoder hands its timeout result to the decision unit within 8 cycles of the expiry. A result completed in the cycle
+of the expiry is a normal result. A timeout decision is a reject. The reset value of DEADLINE, 432, keeps every
+decision within 448 cycles of its last beat when no output backpressure occurs and the arrival rule holds. A job that
+arrives sooner waits for the decoder, at the head of the input slice or in its window, and its latency is that wait
+plus its own decision time.
 
-Backpressure on ``m_axis`` fills the output FIFO (4 beats), then holds the decoder's finished result, then both
-window buffers, then the input slice, and finally holds ``s_axis_tready_o`` low. Deadline counters do not advance while the output FIFO is
-full, so a stall of the decision stream never turns queued jobs into timeouts.
+Backpressure on ``m_axis`` fills the output FIFO (4 beats), then holds the decoder's finished result, then both window
+buffers, then the input slice, and finally holds ``s_axis_tready_o`` low. Deadline counters do not advance while the
+output FIFO is full, so a stall of the decision stream never turns queued jobs into timeouts.
 
 Registers
 ---------
@@ -345,7 +350,8 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
    * - read of the configuration flop fields
      - none
    * - an access refused with ``pslverr_o``
-     - the same as an accepted access of that kind
+     - the same as an accepted access of that kind; an unmapped address below 0x100 counts as a local register,
+       one from 0x100 up as a configuration flop field
    * - LLR and support tables
      - at least one, and more while the decoder uses the table RAM (at most one initialization or confidence pass,
        30 cycles)
@@ -377,7 +383,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - STATUS
      - RO
      - 0
-     - bit 0 configured, bit 1 commit busy, bit 2 active bank, bit 3 job open, bit 4 decoder busy
+     - bit 0 configured, bit 1 commit_busy, bit 2 active bank, bit 3 job open, bit 4 decoder busy
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -451,8 +457,9 @@ writes. The table contents are not reset. A C header for software (sw/imb_regs.h
 writing 1. Frame error and tag gap are set when ingest detects them, timeout when a timeout decision leaves on
 ``m_axis``, commit done and commit error when a commit ends.
 
-Commands written to CMD act in the cycle after the APB access completes, and ``irq_o`` follows its IRQ_STATUS bit
-one cycle later. A read that follows a command write already sees the command's effect, because local read data is
+Commands written to CMD act in the cycle after the APB access completes, which is the setup phase of a back-to-back
+access, and that access already sees them: a configuration write or a second commit right behind a commit is refused.
+``irq_o`` follows its IRQ_STATUS bit one cycle later. A read that follows a command write already sees the command's effect, because local read data is
 registered in the access phase, not in the setup phase.
 
 The reset value of the normalization factor is 14/16. At 12/16 the fixed-point decoder misses the 10% agreement
@@ -473,15 +480,16 @@ Two complete configuration banks are held. One is active and serves every job bo
 which software edits through the configuration addresses. After reset bank 0 is active, no bank is valid, and
 ``STATUS.configured`` is 0. Writing ``CMD.commit`` starts a commit:
 
-1. ``STATUS.busy`` is set and the shadow bank is checked against the rules below. A failed check writes the failed
+1. ``STATUS.commit_busy`` is set and the shadow bank is checked against the rules below. A failed check writes the failed
    rules to COMMIT_ERROR, sets ``IRQ_STATUS.commit_error`` and ends the commit with the active bank unchanged.
 2. The shadow bank becomes active in the cycle after the check passes, and ``STATUS.configured`` is set. A job whose
    first beat is taken by ingest in a later cycle binds to the new bank. Jobs already bound keep the old bank.
-3. The commit waits until every job bound to the old bank has been decided.
+3. The commit waits until every job bound to the old bank has been decided, that is, until its decision beat has
+   been written to the output FIFO, which happens in the cycle the decision unit takes the decoder's result.
 4. The new active bank is copied into the old one: the register fields in one cycle, then the 48 table rows (24 of the
    LLR table and 24 of the support table, read and written in idle RAM cycles). The shadow then equals the active
    configuration again, so software can edit it field by field.
-5. ``STATUS.busy`` clears and ``IRQ_STATUS.commit_done`` is set.
+5. ``STATUS.commit_busy`` clears and ``IRQ_STATUS.commit_done`` is set.
 
 The commit check takes MB_MAX + 3 cycles, so a good commit makes the new bank active MB_MAX + 4 cycles (12 at full
 size) after the CMD write completes. The copy needs 2 NB_MAX + 2 cycles (50 at full size) when the table RAMs are
@@ -521,9 +529,11 @@ Control commands
 
 ``CTRL.enable`` is sampled when a job would start. Clearing it lets a job already open run to its end, and no new job
 starts until it is set again. ``CMD.flush`` closes a partly received job at once as a frame error with outcome 0 and
-ends discard. No beat is taken from the input slice in the cycle in which the flush acts. The flush does not empty the
-slice: beats held there are taken afterwards under the framing rules, starting from idle. A flush with no job open
-has no other effect.
+puts ingest in discard, with the flushed job as the last job started. No beat is taken from the input slice in the
+cycle in which the flush acts. The flush does not empty the slice, so beats of the flushed job still held there, or
+still arriving, are dropped up to its TLAST beat, and a round-0 beat with a new tag starts the next job. Without the
+discard, a held round-0 beat of the flushed job would start a second job with the same tag. A flush with no job open
+ends discard and has no other effect.
 
 Statistics
 ----------
@@ -554,7 +564,7 @@ Concurrent requests
    * - Commit taking effect and a job's first beat taken in the same cycle
      - The job binds to the bank that was active in that cycle, which is the old bank.
    * - Flush and a beat at the head of the input slice in the same cycle
-     - The flush acts and the beat stays in the slice, to be taken later from idle.
+     - The flush acts and the beat stays in the slice, to be taken later under the discard rule.
    * - Flush and TLAST
      - A TLAST beat taken before the flush cycle closes its job normally, and the flush then finds no open job.
    * - Deadline expiry and job completion
@@ -571,8 +581,8 @@ Reset
 -----
 
 ``rst_ni`` resets the whole block, which has one clock domain. Reset empties the input slice, the window buffers, the
-decoder and the output FIFO, discards any job in flight and any beat held in the slice without a decision, clears all control state, statistics and interrupts, and
-returns every register to its reset value with both banks invalid. The table RAM contents are not reset. While
-``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low, so no port accepts a transfer.
-The first cycle after reset accepts an APB access normally. The syndrome stream is accepted once a commit has
-succeeded.
+decoder and the output FIFO, discards any job in flight and any beat held in the slice without a decision, clears all
+control state, statistics and interrupts, and returns every register to its reset value with both banks invalid. The
+table RAM contents are not reset. While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o``
+are low, so no port accepts a transfer. The first cycle after reset accepts an APB access normally. The syndrome
+stream is accepted from the cycle after the one in which ``STATUS.configured`` first reads 1.

@@ -224,7 +224,7 @@ module imb_ingest
     state_d  = state_q;
     if (flush) begin
       state_en = 1'b1;
-      state_d  = FRAME_IDLE;
+      state_d  = frame_open ? FRAME_DISCARD : FRAME_IDLE;
     end else if (beat_present && frame_open && rule_a) begin
       state_en = 1'b1;
       state_d  = FRAME_IDLE;
