@@ -1,9 +1,11 @@
 Design review
 =============
 
-The plan of the block was reviewed twice by reviewers who had only the requirements and the plan. Each finding below
-gives the failing case, its severity, the fix now in the design and the test or run that covers it. Test names are
-those of the top-level testbench (``make test``) unless stated otherwise.
+The plan of the block was reviewed twice by reviewers who had only the requirements and the plan, and the port change
+(the input slice in front of ingest, registered APB read data and the decoder pipeline restructure) was reviewed once
+more in the same way. Each finding below gives the failing case, its severity, the fix and the test or run that covers
+it. The fixes of rows L1 to S3 are in the design. The fixes of the R rows are proposed and not yet made. Test names
+are those of the top-level testbench (``make test``) unless stated otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -117,3 +119,48 @@ those of the top-level testbench (``make test``) unless stated otherwise.
      - high
      - The broken job is closed without taking the beat, and the beat is accepted only when a window is free.
      - ``late_arrival``
+   * - R1
+     - Full size, cap 32, DEADLINE 432, no output backpressure. Job A's last beat is taken in cycle 1 and job B
+       follows at once into the free window, so B's last beat is accepted at the port in cycle 8. With R + J near 670
+       the admission rule holds that beat at the head of the input slice until about cycle 250, and B is decided
+       near cycle 590, about 580 cycles after its last beat. The interface specification still says that DEADLINE 432
+       keeps every decision within 448 cycles when no output backpressure occurs, and the architecture still says
+       the bound holds for jobs that arrive after a decision-stream stall, where the same hold occurs.
+     - medium
+     - Register TREADY low while the next beat to be accepted would be beat MB-1 of the open job (beats taken plus
+       beats in the slice) and the admission rule fails one cycle ahead. The last beat then waits at the port as
+       before and latency from its acceptance stays within J(b). Otherwise both promises must be limited to last
+       beats at least 512 cycles apart.
+     - ``deadline`` (sweep with bursts)
+   * - R2
+     - bb144 geometry, one round, so every beat has round index 0. After a long decision-stream stall the last beat
+       of job 7 waits at the slice head on the admission rule and ``STATUS.job_open`` stays set, so software flushes.
+       Job 7 is closed as a frame error, then the held beat is taken from idle and starts a second job with tag 7,
+       which the next job's first beat closes by rule a. One job yields two decisions and sets ``tag_gap``. With
+       BPR of 2 or more the same happens to any round-0 beat of the flushed job at the head.
+     - high
+     - A flush leaves ingest in discard with the flushed job as the last job started. Held beats of that job are
+       dropped up to its TLAST, and a round-0 beat with a new tag still starts its job.
+     - none yet
+   * - R3
+     - Full size, decision stream stalled, both windows taken. Beats 0 and 1 of job 20 are accepted into the slice
+       and TREADY falls. Software then commits a code with the same geometry and new slots. When a window frees,
+       beat 0 is taken and binds job 20 to the new bank, so a job whose transfer began before the commit is decoded
+       silently with the new code. No port or register shows that the beat was still unbound. With MB 2 the whole
+       job is accepted before the commit.
+     - medium
+     - Capture the active bank in the slice entry when a beat is accepted at the port and bind the job to it, with
+       the drain of the old bank counting slice entries. Register TREADY low for a beat that would start a job while
+       no window is free or ``CTRL.enable`` is 0, so a bound entry never waits on software.
+     - none yet
+   * - R4
+     - CMD.commit is written (setup T0, access T1) and a write to CFG_SLOT_0_7 follows back to back (setup T2,
+       access T3). The commit acts in T2, and the specification itself relies on a command's effect being visible
+       only to data registered in the access phase. The write has no wait state and ``pslverr_o`` is a flop, so its
+       response is fixed at the end of T2, when ``STATUS.busy`` still reads 0. The write completes without an error
+       and changes the shadow during the check, so the bank that becomes active can hold a slot that was never
+       checked. A second CMD.commit in the same place is not refused either.
+     - medium
+     - Set the commit lock at the clock edge that completes the CMD write, so the setup phase of the next access
+       already sees it, and state this in the Registers section.
+     - none yet
