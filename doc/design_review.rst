@@ -4,8 +4,7 @@ Design review
 The plan of the block was reviewed twice by reviewers who had only the requirements and the plan, and the port change
 (the input slice in front of ingest, registered APB read data and the decoder pipeline restructure) was reviewed once
 more in the same way. Each finding below gives the failing case, its severity, the fix and the test or run that covers
-it. The fixes of rows L1 to S3 are in the design. The fixes of the R rows are proposed and not yet made. Test names
-are those of the top-level testbench (``make test``) unless stated otherwise.
+it. Test names are those of the top-level testbench (``make test``) unless stated otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -127,11 +126,12 @@ are those of the top-level testbench (``make test``) unless stated otherwise.
        keeps every decision within 448 cycles when no output backpressure occurs, and the architecture still says
        the bound holds for jobs that arrive after a decision-stream stall, where the same hold occurs.
      - medium
-     - Register TREADY low while the next beat to be accepted would be beat MB-1 of the open job (beats taken plus
-       beats in the slice) and the admission rule fails one cycle ahead. The last beat then waits at the port as
-       before and latency from its acceptance stays within J(b). Otherwise both promises must be limited to last
-       beats at least 512 cycles apart.
-     - ``deadline`` (sweep with bursts)
+     - The specification now defines the arrival rule (last beats at least 512 cycles apart) and limits the
+       448-cycle promise of the DEADLINE reset value to it, as the latency target does. A job that arrives sooner
+       waits at the slice head or in its window and its latency is that wait plus its own decision time. Holding
+       TREADY against the admission rule a cycle ahead was not done, because the decision leaves at the same cycle
+       either way and only the point at which the wait is counted moves.
+     - ``latency`` (arrival rule), ``deadline`` (bursts, measured from the close of each job)
    * - R2
      - bb144 geometry, one round, so every beat has round index 0. After a long decision-stream stall the last beat
        of job 7 waits at the slice head on the admission rule and ``STATUS.job_open`` stays set, so software flushes.
@@ -141,7 +141,8 @@ are those of the top-level testbench (``make test``) unless stated otherwise.
      - high
      - A flush leaves ingest in discard with the flushed job as the last job started. Held beats of that job are
        dropped up to its TLAST, and a round-0 beat with a new tag still starts its job.
-     - none yet
+     - ``flush``; the one-round case with beats held in the slice is listed in dv/known_issues.txt until a test
+       places it
    * - R3
      - Full size, decision stream stalled, both windows taken. Beats 0 and 1 of job 20 are accepted into the slice
        and TREADY falls. Software then commits a code with the same geometry and new slots. When a window frees,
@@ -149,10 +150,10 @@ are those of the top-level testbench (``make test``) unless stated otherwise.
        silently with the new code. No port or register shows that the beat was still unbound. With MB 2 the whole
        job is accepted before the commit.
      - medium
-     - Capture the active bank in the slice entry when a beat is accepted at the port and bind the job to it, with
-       the drain of the old bank counting slice entries. Register TREADY low for a beat that would start a job while
-       no window is free or ``CTRL.enable`` is 0, so a bound entry never waits on software.
-     - none yet
+     - None. A job binds when ingest takes its first beat, as the specification states, and it is framed, decoded
+       and decided with exactly one bank. Software and the aggregator cannot order a commit against a beat to the
+       cycle in either case, so moving the binding point to the port would change no guarantee that a user can use.
+     - ``replay_code_switch``; the store-hold proof and assertion
    * - R4
      - CMD.commit is written (setup T0, access T1) and a write to CFG_SLOT_0_7 follows back to back (setup T2,
        access T3). The commit acts in T2, and the specification itself relies on a command's effect being visible
@@ -161,6 +162,7 @@ are those of the top-level testbench (``make test``) unless stated otherwise.
        and changes the shadow during the check, so the bank that becomes active can hold a slot that was never
        checked. A second CMD.commit in the same place is not refused either.
      - medium
-     - Set the commit lock at the clock edge that completes the CMD write, so the setup phase of the next access
-       already sees it, and state this in the Registers section.
-     - none yet
+     - None in the design. The register file counts the commit pulse as busy from the setup phase of the next
+       access and refuses the write there without a wait state. The Registers section now states this.
+     - register file assertion on refused writes; no top-level test places the write back to back (listed in
+       dv/known_issues.txt)
