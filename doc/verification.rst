@@ -170,7 +170,7 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
    * - ``port_rule_a``
      - rule a with both windows taken, the new job's first beat waits in the slice
    * - ``port_flush``
-     - flush with a last beat held in the slice, which is then dropped from idle or starts a job closed by rule d
+     - flush with a last beat held in the slice at one and two rounds, which is then dropped under the discard rule
    * - ``port_reset``
      - resets with beats held in the slice, no decision from them before or after the reset
    * - ``port_first_cycle``
@@ -179,8 +179,8 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
      - reset values, read data and wait states of every register group, tables idle and while decoding, reads right
        behind commit, snapshot, clear and flush
    * - ``apb_errors``
-     - PSLVERR, read data and wait states of unmapped, misaligned and read-only accesses, and of accesses while a
-       commit is busy
+     - PSLVERR, read data and wait states of unmapped, misaligned and read-only accesses, of accesses while a
+       commit is busy, and of a configuration write, a table write and a second commit right behind a commit
    * - ``unit_shifter``
      - every lifting size and shift, forward and inverse, lanes above Z zero, the stage-2 register
    * - ``unit_cn_array``

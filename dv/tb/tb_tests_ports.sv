@@ -13,7 +13,6 @@ module tb_tests_ports
   localparam int unsigned WAIT_ANY = 1000;
   localparam int unsigned LLR_END = REG_CFG_LLR_BASE + 64 * NB_MAX;
   localparam int unsigned SUPPORT_END = REG_CFG_SUPPORT_BASE + 128 * NB_MAX;
-  localparam int unsigned FLOP_FIELDS_END = 'h400;
 
   // the wait-state rule runs in every test, the other port checks in this file's tests only
   bit check_ports = 1'b0;
@@ -38,19 +37,20 @@ module tb_tests_ports
   logic [2:0] occupancy = 3'b001;
 
   function automatic bit in_table(input logic [APB_ADDR_W-1:0] addr);
+    if (addr[1:0] != 2'b00) return 1'b0;
     return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
   endfunction
 
-  // wait states the specification gives for an access, WAIT_ANY where it gives none
+  // wait states of an access; an unmapped or misaligned address waits as a local register below 0x100 and as a
+  // configuration flop field from 0x100 up
   function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, output int unsigned low,
                                      output int unsigned high);
-    low = 0;
-    high = WAIT_ANY;
-    if (addr < FLOP_FIELDS_END) begin
+    if (in_table(addr)) begin
+      low = 1;
+      high = WAIT_ANY;
+    end else begin
       low = (!write && addr < REG_CFG_GEOMETRY) ? 1 : 0;
       high = low;
-    end else if (in_table(addr)) begin
-      low = 1;
     end
   endfunction
 
@@ -495,13 +495,12 @@ module tb_tests_ports
     end
   endtask
 
-  // flush while the admission rule holds a last beat: the beat is then taken from idle
+  // flush while the admission rule holds a last beat: the beat is then dropped under the discard rule
   task automatic test_flush_held();
     tb_code code;
     tb_job running;
     tb_job held;
     tb_job next;
-    tb_job restarted;
     int unsigned id;
     int unsigned tag;
     logic [31:0] value;
@@ -523,11 +522,7 @@ module tb_tests_ports
       tb_lib::expect_job(running);
       tb_expect::expect_beat(held.frame_error_beat(16'h0), BEAT_ALL);
 
-      // one round: the held beat has round index 0, starts a job from idle and closes on rule d
-      if (rounds == 1) begin
-        restarted = tb_lib::new_job(code, tag + 1, JOB_ZERO, held.outcome);
-        tb_expect::expect_beat(restarted.frame_error_beat(held.outcome), BEAT_ALL);
-      end
+      // the flush leaves ingest in discard, so the held beat is dropped even with round index 0
       clear_log();
       id = push_beats(running, 0, 2, 0);
       id = push_beats(held, 0, 2, 0);
@@ -539,7 +534,7 @@ module tb_tests_ports
       if (value[3]) tb_error($sformatf("flush held: STATUS %h right after the flush shows a job open", value));
       tb_lib::drain(3000);
       tb_lib::cycles(20);
-      tb_lib::check_reg(REG_IRQ_STATUS, (rounds == 1) ? 32'hC : 32'h4, 32'hC);
+      tb_lib::check_reg(REG_IRQ_STATUS, 32'h4, 32'hC);
       tb_lib::write_reg(REG_IRQ_STATUS, 32'h1F);
 
       // a good job after it, with the next tag
@@ -897,6 +892,20 @@ module tb_tests_ports
     flop_read(REG_CFG_OUTCOME_MAP, 32'h1, '1, "after refused writes");
     flop_read(tb_lib::slot_addr(0, 0), code.slot_word(0, 0), '1, "after refused writes");
     read_expect(tb_lib::llr_addr(0, 0), {4{8'(code.prior)}}, '1, 1'b0, 1, TABLE_WAIT_MAX, "after refused writes");
+
+    // the access right behind a commit write already sees the commit busy
+    write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
+    write_expect(REG_CFG_DEADLINE, 32'd100, 1'b1, 0, 0, "behind commit");
+    tb_lib::wait_commit(value);
+    write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
+    write_expect(REG_CMD, CMD_COMMIT | CMD_CLEAR, 1'b1, 0, 0, "behind commit");
+    tb_lib::wait_commit(value);
+    write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
+    write_expect(tb_lib::llr_addr(2, 0), 32'h0, 1'b1, 1, TABLE_WAIT_MAX, "behind commit");
+    tb_lib::wait_commit(value);
+    flop_read(REG_CFG_DEADLINE, 32'(code.deadline), '1, "behind commit");
+    read_expect(tb_lib::llr_addr(2, 0), {4{8'(code.prior)}}, '1, 1'b0, 1, TABLE_WAIT_MAX, "behind commit");
+    local_read(REG_COMMIT_ERROR, 32'h0, '1, "behind commit");
 
     // a commit held busy by a job of the old bank
     job = tb_lib::new_job(code, 1, JOB_STUCK, 16'(rand32()));
