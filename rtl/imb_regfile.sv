@@ -76,19 +76,22 @@ module imb_regfile
   logic                                      clear_q;
   logic                                      pready_q;
   logic                                      pslverr_q;
-  logic                                      local_read_q;
-  logic        [       APB_DATA_W-1:0]       cfg_rdata_q;
+  logic        [       APB_DATA_W-1:0]       prdata_q;
 
   logic                                      apb_setup;
   logic                                      apb_access;
   logic                                      addr_local;
   logic                                      addr_aligned;
   logic                                      local_setup;
+  logic                                      local_write_setup;
+  logic                                      local_read_access;
+  logic                                      local_respond;
   logic                                      local_write;
   logic                                      local_hit;
   logic                                      local_read_only;
   logic                                      local_error;
   logic        [       APB_DATA_W-1:0]       local_rdata;
+  logic        [       APB_DATA_W-1:0]       prdata_d;
   logic                                      commit_busy;
   logic                                      cmd_commit_bit;
   logic                                      cfg_fire;
@@ -110,6 +113,13 @@ module imb_regfile
   assign addr_local = (paddr_i < REG_CFG_GEOMETRY);
   assign addr_aligned = (paddr_i[1:0] == 2'b00);
   assign local_setup = apb_setup && addr_local;
+
+  // Local writes answer from the setup phase. Local reads wait one cycle and
+  // take their data in the first access cycle, so that no APB input reaches
+  // prdata_o and a read right after a command write already sees its effect.
+  assign local_write_setup = local_setup && pwrite_i;
+  assign local_read_access = apb_access && addr_local && !pwrite_i && !pready_q;
+  assign local_respond = local_write_setup || local_read_access;
 
   // A commit pulse still on its way to the code store counts as busy, so a
   // back-to-back commit or configuration write cannot slip in before the
@@ -196,31 +206,31 @@ module imb_regfile
   assign cfg_refuse = apb_setup && !addr_local && pwrite_i && commit_q;
 
   // apb response
-  // Ready and error are registered in the setup phase. Local read data is
-  // taken in the access phase, so a read right after a command write already
-  // sees that command's effect (snapshot copied, busy raised, flush done).
+  always_comb begin
+    prdata_d = '0;
+    if (local_read_access) begin
+      prdata_d = local_rdata;
+    end else if (cfg_fire && !pwrite_i) begin
+      prdata_d = store_regfile_cfg_rsp_i.rdata;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pready_q <= 1'b0;
+      pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
-      local_read_q <= 1'b0;
-      cfg_rdata_q <= '0;
+      prdata_q  <= '0;
     end else begin
-      pready_q <= local_setup || cfg_fire || cfg_refuse;
-      pslverr_q <= (local_setup && local_error) || (cfg_fire && store_regfile_cfg_rsp_i.error)
+      pready_q <= local_respond || cfg_fire || cfg_refuse;
+      pslverr_q <= (local_respond && local_error) || (cfg_fire && store_regfile_cfg_rsp_i.error)
                    || cfg_refuse;
-      local_read_q <= local_setup && !pwrite_i && local_hit;
-      if (cfg_fire && !pwrite_i) begin
-        cfg_rdata_q <= store_regfile_cfg_rsp_i.rdata;
-      end else begin
-        cfg_rdata_q <= '0;
-      end
+      prdata_q <= prdata_d;
     end
   end
 
   assign pready_o = pready_q;
   assign pslverr_o = pslverr_q;
-  assign prdata_o = local_read_q ? local_rdata : cfg_rdata_q;
+  assign prdata_o = prdata_q;
 
   // local writes, in the completing access cycle
   assign local_write = apb_access && pready_q && !pslverr_q && pwrite_i && addr_local;
