@@ -32,6 +32,7 @@ module imb_regfile_sva
   logic             complete;
   logic             setup;
   logic             addr_config;
+  logic             addr_table;
   logic             addr_mapped;
   logic             addr_read_only;
   logic             cmd_commit_write;
@@ -45,6 +46,7 @@ module imb_regfile_sva
   assign access = psel_i && penable_i;
   assign complete = access && pready_o;
   assign addr_config = (paddr_i >= REG_CFG_GEOMETRY);
+  assign addr_table = (paddr_i >= REG_CFG_LLR_BASE);
   assign cmd_commit_write = pwrite_i && (paddr_i == REG_CMD) && pwdata_i[0] && pstrb_i[0];
   assign any_command = regfile_store_commit_o || regfile_ingest_flush_o
                        || regfile_stats_snapshot_o || regfile_stats_clear_o;
@@ -96,8 +98,11 @@ module imb_regfile_sva
     end
   end
 
+  // local read data is taken in the first access cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    complete && !pwrite_i && (paddr_i == REG_IRQ_STATUS) |-> prdata_o[IRQ_W-1:0] == irq_model_q)
+    complete && !pwrite_i && (paddr_i == REG_IRQ_STATUS) |-> prdata_o[IRQ_W-1:0] == $past(
+      irq_model_q
+  ))
   else $error("irq status read differs from the set and clear history");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(
@@ -110,9 +115,20 @@ module imb_regfile_sva
     !rst_ni |-> !pready_o && !pslverr_o && !irq_o && !any_command && !regfile_ingest_enable_o)
   else $error("regfile output high in reset");
 
-  // wait states
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access && !addr_config |-> pready_o)
-  else $error("wait state on a local register");
+  // wait states, the same for refused and accepted accesses
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access && !addr_table && (pwrite_i || addr_config) |-> pready_o)
+  else $error("wait state on a local write or a configuration flop field");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    setup && !pwrite_i && !addr_config |=> !pready_o ##1 pready_o)
+  else $error("local read without exactly one wait state");
+
+  // a read right behind a commit command already sees the commit busy
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    setup && !pwrite_i && (paddr_i == REG_STATUS) && regfile_store_commit_o
+    |=> ##1 complete && prdata_o[1])
+  else $error("status read right after a commit misses the busy flag");
 
   // a configuration write that meets a commit on its way to the store is refused at once
   assert property (@(posedge clk_i) disable iff (!rst_ni) complete && addr_config |-> $past(
@@ -181,6 +197,12 @@ module imb_regfile_sva
 
   // register accesses seen
   cover property (@(posedge clk_i) disable iff (!rst_ni) complete && pslverr_o && cmd_commit_write);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && pslverr_o && !pwrite_i && !addr_config);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    setup && !pwrite_i && (paddr_i == REG_STATUS) && regfile_store_commit_o);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     complete && addr_config && pslverr_o && pwrite_i);
