@@ -18,5 +18,8 @@ SYNTH_LIBS = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
 SYNTH_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
              $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
              $(IHP_REF)/sg13g2_sram/lef/RM_IHPSG13_1P_64x64_c2_bm_bist.lef
-SYNTH_CMD = gatesyn --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
-            --sdc syn/imb_top.sdc -D IMB_SRAM_MACROS --same-polarity --threads $(shell nproc)
+# The script writes the netlist and, beside it, timing.rpt with the worst path of each kind
+# (register or input port to register or output port), estimate.rpt and timing_paths.rpt.
+SYNTH_THREADS ?= 4
+SYNTH_CMD = gatesyn tools/synth.tcl -top imb_top $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
+            -sdc syn/imb_top.sdc -define IMB_SRAM_MACROS -threads $(SYNTH_THREADS)
