@@ -61,11 +61,18 @@ $(FORMAL_PROOFS:%=formal-%): formal-%: dv/formal/%.sby
 	mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/$* $<
 
-# full-size synthesis at the slow corner: netlist, area and timing reports
+# full-size synthesis at the slow corner: netlist, area and the timing report of each kind of path
+TIMING_SECTIONS := 'register to register' 'input to register' 'register to output' 'input to output'
+
 synth:
 	mkdir -p $(BUILD)/synth
+	rm -f $(BUILD)/synth/timing.rpt
 	$(SYNTH_CMD) -o $(BUILD)/synth/imb_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || (tail -n 20 $(BUILD)/synth/synth.log; exit 1)
 	tail -n 40 $(BUILD)/synth/synth.log
+	for section in $(TIMING_SECTIONS); do \
+	  grep -qx "$$section" $(BUILD)/synth/timing.rpt || { echo "timing report: no section $$section"; exit 1; }; \
+	done
+	cat $(BUILD)/synth/timing.rpt
 
 # fixed-point against floating-point comparison of the decoder
 compare:
