@@ -46,13 +46,17 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Worst-case decision latency at full size, 32 iterations, jobs every 512 cycles | 448 cycles | 319 cycles | `make test` (test `latency`) |
 | Job period with ingest overlapping decode, 8-round jobs | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `throughput`) |
 | Iteration length at full size | 12 cycles | 8 cycles | `make test` (test `latency`) |
-| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 0.08 ns to spare | `make synth` |
-| Cells and area at full size | none stated | 1,086,651 cells, 53,842 registers, 13.79 mm2 | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate, register to register | 64 MHz | met with 0.12 ns to spare (`u_core.job_q` to `u_core.u_convergence.verdict_converged_q`) | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate, input to register | 64 MHz | met with 0.86 ns to spare (`paddr_i` to `u_code_store.cfg_q`) | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate, register to output | 64 MHz | met with 0.18 ns to spare (ingest descriptor FIFO to `s_axis_tready_o`) | `make synth` |
+| Paths from an input to an output in the same cycle, full size | none | `s_axis_tready_o` only, from TVALID, TUSER and TLAST | `make synth` |
+| Cells and area at full size | none stated | 1,087,641 cells, 53,841 registers, 13.81 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | RTL line and branch coverage, reduced build and unit testbenches | 90% | 99.7% lines, 97.6% branches | `make coverage` |
 
-The comparison figures are given in doc/verification.rst. The timing figure is the synthesis tool's estimate; layout,
-equivalence and gate-level simulation have not been run.
+The comparison figures are given in doc/verification.rst. The timing figures are the synthesis estimate of the layout,
+taken from the timing report that `make synth` writes into its build folder. Layout, equivalence and gate-level
+simulation have not been run.
 
 ## Repository
 
