@@ -150,8 +150,10 @@ Ports
      - 1
      - always 1, every decision is a packet of one beat
 
-Every output is driven by a flop, so no input reaches an output in the same cycle. Inputs are sampled at the rising
-edge of ``clk_i`` only.
+Every output is driven from flops. ``prdata_o``, ``pready_o``, ``pslverr_o``, ``irq_o`` and ``s_axis_tready_o`` each
+come from a flop of their own, and ``m_axis_tvalid_o`` and ``m_axis_tdata_o`` from the output FIFO's head entry,
+selected by its pointer and count flops (``m_axis_tlast_o`` is the constant 1). No input reaches an output in the same
+cycle. Inputs are sampled at the rising edge of ``clk_i`` only.
 
 Syndrome stream
 ---------------
