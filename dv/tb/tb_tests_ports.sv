@@ -429,9 +429,9 @@ module tb_tests_ports
     accepted = accept_cycles.size();
     tb_info($sformatf("admission: %0d beats accepted while the decision stream stalled", accepted));
 
-    // output FIFO, the decoder's finished result, the second window, then two beats in the slice
-    if (accepted != 14 && accepted != 13)
-      tb_error($sformatf("admission: %0d beats accepted during the stall, expected 13 or 14", accepted));
+    // four decisions in the output FIFO, the decoder's finished result in one window, a job in the other, then
+    // two beats in the slice
+    if (accepted != 14) tb_error($sformatf("admission: %0d beats accepted during the stall, expected 14", accepted));
     if (ready_at(cycle - 1) !== 1'b0) tb_error("admission: TREADY high after 2,000 stalled cycles");
     if (tb_top.u_scoreboard.received.size() != 0) tb_error("admission: a decision left during the stall");
     released = cycle;
@@ -580,7 +580,7 @@ module tb_tests_ports
         check_run(5, 1'b1, "reset held");
       end
       tb_lib::cycles(rand_range(0, 20));
-      reset_block(rand_range(1, 4));
+      reset_block(rand_range(2, 5));
       clear_log();
 
       // unconfigured after reset: the next beat waits and nothing leaves
@@ -621,7 +621,7 @@ module tb_tests_ports
       job = tb_lib::new_job(code, 10 * round + 1, JOB_STUCK, 16'(rand32()));
       id = push_beats(job, 0, 2, rand_range(0, 3));
       tb_lib::cycles(rand_range(0, 40));
-      reset_block(rand_range(1, 4));
+      reset_block(rand_range(2, 5));
       first = tb_lib::new_job(code, 10 * round + 2, JOB_ZERO, 16'(rand32()));
       tb_stream::present(first.data[0], first.user[0], first.last[0]);
       case (round)
