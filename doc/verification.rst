@@ -114,10 +114,11 @@ Testbenches
 The top-level testbench (dv/tb) drives APB with a bus-functional master, the syndrome stream with an aggregator model
 that inserts random gaps, and takes decisions with a factory-sequencer model that applies random or scripted
 backpressure. A scoreboard compares every decision beat bit for bit and in order, and a cycle watchdog fails a test
-that stops making progress. A port monitor checks the wait states of every APB access against the interface
-specification in every test. In the port tests it also checks that no output moves between clock edges and that
-``s_axis_tready_o`` agrees with some occupancy of the two-entry input slice. The same testbench runs in the event-driven simulator and in Verilator. Two unit
-testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their own.
+that stops making progress. In every test a port monitor checks the wait states of every APB access against the
+interface specification and that no output moves between clock edges. In the port tests it also checks that
+``s_axis_tready_o`` agrees with some occupancy of the two-entry input slice. The same testbench runs in the
+event-driven simulator and in Verilator. Two unit testbenches (dv/unit) check the circulant shifter and the
+check-node array against behavioural models of their own.
 
 .. list-table:: Tests run by ``make test``
    :header-rows: 1

@@ -14,7 +14,7 @@ module tb_tests_ports
   localparam int unsigned LLR_END = REG_CFG_LLR_BASE + 64 * NB_MAX;
   localparam int unsigned SUPPORT_END = REG_CFG_SUPPORT_BASE + 128 * NB_MAX;
 
-  // the wait-state rule runs in every test, the other port checks in this file's tests only
+  // the wait-state and flop-output checks run in every test, the slice checks in this file's tests only
   bit check_ports = 1'b0;
 
   // until the first commit TREADY may be low with an empty slice
@@ -140,7 +140,7 @@ module tb_tests_ports
   end
 
   function automatic void check_outputs();
-    if (check_ports && edge_reset_n && tb_top.rst_n && outputs() !== edge_outputs)
+    if (edge_reset_n && tb_top.rst_n && outputs() !== edge_outputs)
       tb_error($sformatf("port: an output changed between clock edges, %h then %h", edge_outputs, outputs()));
   endfunction
 
