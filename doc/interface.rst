@@ -351,9 +351,10 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - one; the read data is registered in the first cycle of the access phase
    * - read of the configuration flop fields
      - none
-   * - an access refused with ``pslverr_o``
-     - the same as an accepted access of that kind; an unmapped address below 0x100 counts as a local register,
-       one from 0x100 up as a configuration flop field
+   * - an access refused with ``pslverr_o`` below 0x100
+     - the same as an accepted access of that kind
+   * - an access refused with ``pslverr_o`` from 0x100 up (unmapped, misaligned, or a write while a commit is busy)
+     - none
    * - LLR and support tables
      - at least one, and more while the decoder uses the table RAM (at most one initialization or confidence pass,
        30 cycles)

@@ -123,8 +123,7 @@ module imb_code_store_sva
   a_commit_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_start |=> busy);
 
-  // Checker flops reset synchronously, as the assertions sample rst_ni on the clock.
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_bank_q <= 1'b0;
     end else begin
@@ -132,7 +131,7 @@ module imb_code_store_sva
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       switch_allowed_q <= 1'b0;
     end else if (commit_start) begin

@@ -42,15 +42,16 @@ module tb_tests_ports
   endfunction
 
   // wait states the specification gives for an access, WAIT_ANY where it gives none
-  function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, output int unsigned low,
-                                     output int unsigned high);
+  function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, input bit refused,
+                                     output int unsigned low, output int unsigned high);
     low = 0;
     high = WAIT_ANY;
     if (addr < FLOP_FIELDS_END) begin
       low = (!write && addr < REG_CFG_GEOMETRY) ? 1 : 0;
       high = low;
     end else if (in_table(addr)) begin
-      low = 1;
+      low = refused ? 0 : 1;
+      if (refused) high = 0;
     end
   endfunction
 
@@ -68,7 +69,7 @@ module tb_tests_ports
         apb_waits = 0;
       end else if (tb_top.psel && tb_top.penable) begin
         if (tb_top.pready) begin
-          wait_range(tb_top.paddr, tb_top.pwrite, low, high);
+          wait_range(tb_top.paddr, tb_top.pwrite, tb_top.pslverr, low, high);
           kind = tb_top.pwrite ? "write" : "read";
           if (apb_waits < low || apb_waits > high)
             tb_error($sformatf("port: %s %h took %0d wait states, expected %0d to %0d", kind, tb_top.paddr,
@@ -495,13 +496,12 @@ module tb_tests_ports
     end
   endtask
 
-  // flush while the admission rule holds a last beat: the beat is then taken from idle
+  // flush while the admission rule holds a last beat: the beat is then dropped under the discard rule
   task automatic test_flush_held();
     tb_code code;
     tb_job running;
     tb_job held;
     tb_job next;
-    tb_job restarted;
     int unsigned id;
     int unsigned tag;
     logic [31:0] value;
@@ -523,11 +523,6 @@ module tb_tests_ports
       tb_lib::expect_job(running);
       tb_expect::expect_beat(held.frame_error_beat(16'h0), BEAT_ALL);
 
-      // one round: the held beat has round index 0, starts a job from idle and closes on rule d
-      if (rounds == 1) begin
-        restarted = tb_lib::new_job(code, tag + 1, JOB_ZERO, held.outcome);
-        tb_expect::expect_beat(restarted.frame_error_beat(held.outcome), BEAT_ALL);
-      end
       clear_log();
       id = push_beats(running, 0, 2, 0);
       id = push_beats(held, 0, 2, 0);
@@ -539,7 +534,7 @@ module tb_tests_ports
       if (value[3]) tb_error($sformatf("flush held: STATUS %h right after the flush shows a job open", value));
       tb_lib::drain(3000);
       tb_lib::cycles(20);
-      tb_lib::check_reg(REG_IRQ_STATUS, (rounds == 1) ? 32'hC : 32'h4, 32'hC);
+      tb_lib::check_reg(REG_IRQ_STATUS, 32'h4, 32'hC);
       tb_lib::write_reg(REG_IRQ_STATUS, 32'h1F);
 
       // a good job after it, with the next tag
@@ -875,15 +870,15 @@ module tb_tests_ports
     read_only = '{REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_BASE, 14'h034, REG_HIST_BASE, 14'h07C};
 
     foreach (unmapped[index]) begin
-      wait_range(unmapped[index], 1'b0, low, high);
+      wait_range(unmapped[index], 1'b0, 1'b1, low, high);
       read_expect(unmapped[index], 32'h0, '1, 1'b1, low, high, "unmapped");
-      wait_range(unmapped[index], 1'b1, low, high);
+      wait_range(unmapped[index], 1'b1, 1'b1, low, high);
       write_expect(unmapped[index], 32'hFFFF_FFFF, 1'b1, low, high, "unmapped");
     end
     foreach (misaligned[index]) begin
-      wait_range(misaligned[index], 1'b0, low, high);
+      wait_range(misaligned[index], 1'b0, 1'b1, low, high);
       read_expect(misaligned[index], 32'h0, 32'h0, 1'b1, low, high, "misaligned");
-      wait_range(misaligned[index], 1'b1, low, high);
+      wait_range(misaligned[index], 1'b1, 1'b1, low, high);
       write_expect(misaligned[index], 32'h0000_0000, 1'b1, low, high, "misaligned");
     end
     foreach (read_only[index]) write_expect(read_only[index], 32'hFFFF_FFFF, 1'b1, 0, 0, "read-only");
@@ -907,7 +902,7 @@ module tb_tests_ports
     local_read(REG_STATUS, 32'h2, 32'h2, "busy");
     write_expect(REG_CFG_THRESHOLD, 32'h0000_0011, 1'b1, 0, 0, "busy");
     write_expect(tb_lib::slot_addr(0, 0), 32'h0, 1'b1, 0, 0, "busy");
-    write_expect(tb_lib::llr_addr(0, 0), 32'h0, 1'b1, 1, TABLE_WAIT_MAX, "busy");
+    write_expect(tb_lib::llr_addr(0, 0), 32'h0, 1'b1, 0, 0, "busy");
     write_expect(REG_CMD, CMD_COMMIT | CMD_SNAPSHOT, 1'b1, 0, 0, "busy");
     flop_read(REG_CFG_THRESHOLD, code.threshold_word(), '1, "busy");
     flop_read(REG_CFG_DEADLINE, 32'(code.deadline), '1, "busy");
