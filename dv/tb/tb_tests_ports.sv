@@ -41,11 +41,10 @@ module tb_tests_ports
     return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
   endfunction
 
-  // wait states of an access; an unmapped or misaligned address waits as a local register below 0x100 and as a
-  // configuration flop field from 0x100 up
-  function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, output int unsigned low,
-                                     output int unsigned high);
-    if (in_table(addr)) begin
+  // wait states of an access; a refused one waits as a local register below 0x100 and takes none from 0x100 up
+  function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, input bit refused,
+                                     output int unsigned low, output int unsigned high);
+    if (in_table(addr) && !refused) begin
       low = 1;
       high = WAIT_ANY;
     end else begin
@@ -68,7 +67,7 @@ module tb_tests_ports
         apb_waits = 0;
       end else if (tb_top.psel && tb_top.penable) begin
         if (tb_top.pready) begin
-          wait_range(tb_top.paddr, tb_top.pwrite, low, high);
+          wait_range(tb_top.paddr, tb_top.pwrite, tb_top.pslverr, low, high);
           kind = tb_top.pwrite ? "write" : "read";
           if (apb_waits < low || apb_waits > high)
             tb_error($sformatf("port: %s %h took %0d wait states, expected %0d to %0d", kind, tb_top.paddr,
@@ -580,7 +579,7 @@ module tb_tests_ports
         check_run(5, 1'b1, "reset held");
       end
       tb_lib::cycles(rand_range(0, 20));
-      reset_block(rand_range(2, 5));
+      reset_block(rand_range(1, 4));
       clear_log();
 
       // unconfigured after reset: the next beat waits and nothing leaves
@@ -621,7 +620,7 @@ module tb_tests_ports
       job = tb_lib::new_job(code, 10 * round + 1, JOB_STUCK, 16'(rand32()));
       id = push_beats(job, 0, 2, rand_range(0, 3));
       tb_lib::cycles(rand_range(0, 40));
-      reset_block(rand_range(2, 5));
+      reset_block(rand_range(1, 4));
       first = tb_lib::new_job(code, 10 * round + 2, JOB_ZERO, 16'(rand32()));
       tb_stream::present(first.data[0], first.user[0], first.last[0]);
       case (round)
@@ -870,15 +869,15 @@ module tb_tests_ports
     read_only = '{REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_BASE, 14'h034, REG_HIST_BASE, 14'h07C};
 
     foreach (unmapped[index]) begin
-      wait_range(unmapped[index], 1'b0, low, high);
+      wait_range(unmapped[index], 1'b0, 1'b1, low, high);
       read_expect(unmapped[index], 32'h0, '1, 1'b1, low, high, "unmapped");
-      wait_range(unmapped[index], 1'b1, low, high);
+      wait_range(unmapped[index], 1'b1, 1'b1, low, high);
       write_expect(unmapped[index], 32'hFFFF_FFFF, 1'b1, low, high, "unmapped");
     end
     foreach (misaligned[index]) begin
-      wait_range(misaligned[index], 1'b0, low, high);
+      wait_range(misaligned[index], 1'b0, 1'b1, low, high);
       read_expect(misaligned[index], 32'h0, 32'h0, 1'b1, low, high, "misaligned");
-      wait_range(misaligned[index], 1'b1, low, high);
+      wait_range(misaligned[index], 1'b1, 1'b1, low, high);
       write_expect(misaligned[index], 32'h0000_0000, 1'b1, low, high, "misaligned");
     end
     foreach (read_only[index]) write_expect(read_only[index], 32'hFFFF_FFFF, 1'b1, 0, 0, "read-only");
@@ -901,7 +900,7 @@ module tb_tests_ports
     write_expect(REG_CMD, CMD_COMMIT | CMD_CLEAR, 1'b1, 0, 0, "behind commit");
     tb_lib::wait_commit(value);
     write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
-    write_expect(tb_lib::llr_addr(2, 0), 32'h0, 1'b1, 1, TABLE_WAIT_MAX, "behind commit");
+    write_expect(tb_lib::llr_addr(2, 0), 32'h0, 1'b1, 0, 0, "behind commit");
     tb_lib::wait_commit(value);
     flop_read(REG_CFG_DEADLINE, 32'(code.deadline), '1, "behind commit");
     read_expect(tb_lib::llr_addr(2, 0), {4{8'(code.prior)}}, '1, 1'b0, 1, TABLE_WAIT_MAX, "behind commit");
@@ -916,7 +915,7 @@ module tb_tests_ports
     local_read(REG_STATUS, 32'h2, 32'h2, "busy");
     write_expect(REG_CFG_THRESHOLD, 32'h0000_0011, 1'b1, 0, 0, "busy");
     write_expect(tb_lib::slot_addr(0, 0), 32'h0, 1'b1, 0, 0, "busy");
-    write_expect(tb_lib::llr_addr(0, 0), 32'h0, 1'b1, 1, TABLE_WAIT_MAX, "busy");
+    write_expect(tb_lib::llr_addr(0, 0), 32'h0, 1'b1, 0, 0, "busy");
     write_expect(REG_CMD, CMD_COMMIT | CMD_SNAPSHOT, 1'b1, 0, 0, "busy");
     flop_read(REG_CFG_THRESHOLD, code.threshold_word(), '1, "busy");
     flop_read(REG_CFG_DEADLINE, 32'(code.deadline), '1, "busy");
