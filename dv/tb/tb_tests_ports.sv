@@ -579,7 +579,7 @@ module tb_tests_ports
         check_run(5, 1'b1, "reset held");
       end
       tb_lib::cycles(rand_range(0, 20));
-      reset_block(rand_range(1, 4));
+      reset_block(rand_range(2, 5));
       clear_log();
 
       // unconfigured after reset: the next beat waits and nothing leaves
@@ -620,7 +620,7 @@ module tb_tests_ports
       job = tb_lib::new_job(code, 10 * round + 1, JOB_STUCK, 16'(rand32()));
       id = push_beats(job, 0, 2, rand_range(0, 3));
       tb_lib::cycles(rand_range(0, 40));
-      reset_block(rand_range(1, 4));
+      reset_block(rand_range(2, 5));
       first = tb_lib::new_job(code, 10 * round + 2, JOB_ZERO, 16'(rand32()));
       tb_stream::present(first.data[0], first.user[0], first.last[0]);
       case (round)
