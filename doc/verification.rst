@@ -175,7 +175,8 @@ check-node array against behavioural models of their own.
    * - ``port_reset``
      - resets with beats held in the slice, no decision from them before or after the reset
    * - ``port_first_cycle``
-     - an APB read or write and a beat in the first cycle after reset
+     - an APB read or write and a beat in the first cycle after reset, the beat waiting until TREADY rises
+       MB_MAX + 6 cycles after the first commit write, in the cycle after STATUS.configured first reads 1
    * - ``apb_waits``
      - reset values, read data and wait states of every register group, tables idle and while decoding, reads right
        behind commit, snapshot, clear and flush

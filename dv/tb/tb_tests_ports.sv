@@ -28,6 +28,7 @@ module tb_tests_ports
   longint unsigned last_setup_cycle = 0;
   longint unsigned setup_cycle = 0;
   longint unsigned reset_release_cycle = 0;
+  longint unsigned commit_write_cycle = 0;
   bit previous_reset_n = 1'b0;
 
   // stream monitor: beats accepted at the port and TREADY of every cycle since the last clear
@@ -74,6 +75,8 @@ module tb_tests_ports
                                apb_waits, low, high));
           last_waits = apb_waits;
           last_setup_cycle = setup_cycle;
+          if (tb_top.pwrite && tb_top.paddr == REG_CMD && tb_top.pwdata[0] && !tb_top.pslverr)
+            commit_write_cycle = cycle;
           apb_waits = 0;
         end else begin
           apb_waits++;
@@ -655,6 +658,16 @@ module tb_tests_ports
         end
         tb_stream::wait_accept(0, ok);
       join
+      // the bank is active MB_MAX + 4 cycles after the commit write completes, and TREADY rises in the cycle after
+      // STATUS.configured first reads 1, which is sampled at the next edge
+      for (longint unsigned at = commit_write_cycle; at < cycle; at++) begin
+        if (ready_at(at) === 1'b1) begin
+          if (at != commit_write_cycle + MB_MAX + 6)
+            tb_error($sformatf("first cycle: TREADY rose %0d cycles after the commit write completed, expected %0d",
+                               at - commit_write_cycle, MB_MAX + 6));
+          break;
+        end
+      end
       id = push_beats(first, 1, 1, 0);
       tb_lib::drain(3000);
     end
