@@ -115,10 +115,10 @@ The top-level testbench (dv/tb) drives APB with a bus-functional master, the syn
 that inserts random gaps, and takes decisions with a factory-sequencer model that applies random or scripted
 backpressure. A scoreboard compares every decision beat bit for bit and in order, and a cycle watchdog fails a test
 that stops making progress. In every test a port monitor checks the wait states of every APB access against the
-interface specification and that no output moves between clock edges. In the port tests it also checks that
-``s_axis_tready_o`` agrees with some occupancy of the two-entry input slice. The same testbench runs in the
-event-driven simulator and in Verilator. Two unit testbenches (dv/unit) check the circulant shifter and the
-check-node array against behavioural models of their own.
+interface specification, that no output moves between clock edges, and that ``s_axis_tready_o`` agrees with some
+occupancy of the two-entry input slice. The same testbench runs in the event-driven simulator and in Verilator. Two
+unit testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their
+own.
 
 .. list-table:: Tests run by ``make test``
    :header-rows: 1
@@ -128,8 +128,9 @@ check-node array against behavioural models of their own.
    * - ``replay_*``
      - one per model vector file: zero syndrome, trapping set, threshold equal and one below, outcome map, zero
        logicals, code switch with a job in flight, framing errors at one and eight rounds, commit errors, register
-       map with unmapped and misaligned reads refused, random jobs on bb144, bb90_r2 and hgp16, convergence at iterations 1 to 6, self-hazard codes of one and
-       two block-rows, small codes, full size, and the check-only sweep at caps 1 and 2
+       map with unmapped and misaligned reads refused, random jobs on bb144, bb90_r2 and hgp16, convergence at
+       iterations 1 to 6, self-hazard codes of one and two block-rows, small codes, full size, and the check-only
+       sweep at caps 1 and 2
    * - ``smoke``
      - random traffic, gaps and backpressure, a code switch, statistics, histogram and interrupts
    * - ``random_init``

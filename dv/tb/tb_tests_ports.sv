@@ -14,11 +14,11 @@ module tb_tests_ports
   localparam int unsigned LLR_END = REG_CFG_LLR_BASE + 64 * NB_MAX;
   localparam int unsigned SUPPORT_END = REG_CFG_SUPPORT_BASE + 128 * NB_MAX;
 
-  // the wait-state and flop-output checks run in every test, the slice checks in this file's tests only
+  // the port checks run in every test, the logs of beats and TREADY in this file's tests only
   bit check_ports = 1'b0;
 
-  // until the first commit TREADY may be low with an empty slice
-  bit configured = 1'b0;
+  // until TREADY first rises after reset it may be low with an empty slice
+  bit ready_seen = 1'b0;
 
   longint unsigned cycle = 0;
 
@@ -108,17 +108,17 @@ module tb_tests_ports
     accepted = tb_top.s_axis_tvalid && ready;
     if (!tb_top.rst_n) begin
       occupancy = 3'b001;
+      ready_seen = 1'b0;
     end else begin
       if (ready) now = occupancy & 3'b011;
-      else if (configured) now = occupancy & 3'b100;
+      else if (ready_seen) now = occupancy & 3'b100;
       else now = occupancy;
       if (now == '0) begin
-        if (check_ports)
-          tb_error($sformatf("port: TREADY %0d with %s beats in the slice", ready,
-                             ready ? "two" : "fewer than two"));
+        tb_error($sformatf("port: TREADY %0d with %s beats in the slice", ready, ready ? "two" : "fewer than two"));
         now = ready ? 3'b011 : 3'b100;
       end
       occupancy = next_occupancy(now, accepted);
+      if (ready) ready_seen = 1'b1;
     end
     if (check_ports) begin
       if (accepted && tb_top.rst_n) accept_cycles.push_back(cycle);
@@ -221,13 +221,11 @@ module tb_tests_ports
     tb_stream::gap_max = 0;
     tb_top.u_scoreboard.clear_received();
     tb_lib::configure(code);
-    configured = 1'b1;
   endtask
 
   task automatic reset_block(input int unsigned hold);
     // called just after a rising edge, so a phase of 9 would land on the next edge
     tb_top.apply_reset(hold, rand_range(1, 8));
-    configured = 1'b0;
     tb_top.u_scoreboard.clear_received();
   endtask
 
@@ -652,10 +650,7 @@ module tb_tests_ports
       if (ok) tb_error("first cycle: a beat was taken before the first commit");
       tb_lib::expect_job(first);
       fork
-        begin
-          tb_lib::configure(code);
-          configured = 1'b1;
-        end
+        tb_lib::configure(code);
         tb_stream::wait_accept(0, ok);
       join
       // the bank is active MB_MAX + 4 cycles after the commit write completes, and TREADY rises in the cycle after
@@ -778,7 +773,6 @@ module tb_tests_ports
     write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "commit");
     local_read(REG_STATUS, 32'h2, 32'h6, "read behind commit");
     tb_lib::wait_commit(value);
-    configured = 1'b1;
     local_read(REG_STATUS, 32'h5, 32'h1F, "after commit");
     local_read(REG_IRQ_STATUS, 32'h1, '1, "after commit");
     write_expect(REG_IRQ_STATUS, 32'h1, 1'b0, 0, 0, "clear");
