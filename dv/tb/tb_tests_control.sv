@@ -163,7 +163,7 @@ module tb_tests_control
     if (value[2] != 1'b0) tb_error("disable: active bank did not switch");
     tb_lib::check_reg(REG_COMMIT_ERROR, 32'h0, 32'hFF);
 
-    // no new job while enable is 0; the beat may wait in the input slice
+    // no new job while enable is 0, although the beat may wait in the input slice
     job = tb_lib::new_job(code, 6, JOB_ZERO, 16'h0001);
     tb_stream::present(job.data[0], job.user[0], job.last[0]);
     tb_lib::cycles(100);

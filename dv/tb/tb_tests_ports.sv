@@ -31,7 +31,7 @@ module tb_tests_ports
   longint unsigned commit_write_cycle = 0;
   bit previous_reset_n = 1'b0;
 
-  // stream monitor: beats accepted at the port and TREADY of every cycle since the last clear
+  // beats accepted at the port and TREADY of every cycle since the last clear
   longint unsigned accept_cycles[$];
   bit ready_trace[$];
   longint unsigned trace_base = 0;
@@ -42,7 +42,7 @@ module tb_tests_ports
     return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
   endfunction
 
-  // wait states of an access; a refused one waits as a local register below 0x100 and takes none from 0x100 up
+  // wait states of an access, where a refused one waits as a local register below 0x100 and takes none above
   function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, input bit refused,
                                      output int unsigned low, output int unsigned high);
     if (in_table(addr) && !refused) begin
@@ -86,7 +86,7 @@ module tb_tests_ports
     previous_reset_n = tb_top.rst_n;
   end
 
-  // slice occupancy: bit n set when n beats may be held at the start of the cycle
+  // bit n of the occupancy is set when n beats may be held at the start of the cycle
   function automatic logic [2:0] next_occupancy(input logic [2:0] now, input bit accepted);
     logic [2:0] next;
     int unsigned count;
@@ -229,7 +229,7 @@ module tb_tests_ports
     tb_top.u_scoreboard.clear_received();
   endtask
 
-  // three block-rows of one round; rows 0 and 1 are equal, so stuck jobs never converge
+  // three block-rows of one round, with rows 0 and 1 equal so that stuck jobs never converge
   function automatic tb_code three_row_code();
     tb_code code;
     code = small_code(1);
@@ -243,7 +243,7 @@ module tb_tests_ports
     return code;
   endfunction
 
-  // back-to-back beats: with a window free every beat is accepted in the cycle after the one before
+  // back-to-back beats, each accepted in the cycle after the one before while a window is free
   task automatic test_burst();
     tb_code code;
     tb_job first;
@@ -269,7 +269,7 @@ module tb_tests_ports
     end
   endtask
 
-  // TVALID low between beats: no beat waits while the slice has room
+  // TVALID low between beats, and no beat waits while the slice has room
   task automatic test_toggle();
     tb_code code;
     tb_job job;
@@ -309,7 +309,7 @@ module tb_tests_ports
     if (total != 12) tb_error($sformatf("toggle: %0d decisions, expected 12", total));
   endtask
 
-  // ingest stops taking beats: exactly two more are accepted and TREADY stays low, nothing is lost
+  // once ingest stops taking beats exactly two more are accepted, TREADY stays low and nothing is lost
   task automatic test_slice_full();
     tb_code code;
     tb_job first;
@@ -381,7 +381,7 @@ module tb_tests_ports
     longint unsigned decided;
     longint unsigned released;
 
-    // one long job decoding; the next job's last beat waits, the beat behind it fills the slice
+    // a long job decoding, the next job's last beat waiting and the beat behind it filling the slice
     slack = 40;
     code = small_code(1);
     code.deadline = code.job_cycles() + slack;
@@ -455,7 +455,7 @@ module tb_tests_ports
     end
   endtask
 
-  // rule a with both windows taken: the open job closes and the new first beat waits in the slice
+  // rule a with both windows taken closes the open job, and the new first beat waits in the slice
   task automatic test_rule_a();
     tb_code code;
     tb_job first;
@@ -495,7 +495,7 @@ module tb_tests_ports
     end
   endtask
 
-  // flush while the admission rule holds a last beat: the beat is then dropped under the discard rule
+  // flush while the admission rule holds a last beat, which is then dropped under the discard rule
   task automatic test_flush_held();
     tb_code code;
     tb_job running;
@@ -547,7 +547,7 @@ module tb_tests_ports
     end
   endtask
 
-  // reset with beats held in the slice: nothing of them leaves, before or after the reset
+  // reset with beats held in the slice, none of which yields a decision before or after the reset
   task automatic test_reset_held();
     tb_code code;
     tb_job running;
@@ -565,7 +565,7 @@ module tb_tests_ports
       next = tb_lib::new_job(code, 10 * round + 3, JOB_ZERO, 16'(rand32()));
       clear_log();
       if (round % 2 == 0) begin
-        // enable 0: the first two beats wait in the slice
+        // with enable 0 the first two beats wait in the slice
         tb_lib::set_enable(1'b0);
         id = push_beats(held, 0, 2, 0);
         id = push_beats(next, 0, 2, 0);
@@ -583,7 +583,7 @@ module tb_tests_ports
       reset_block(rand_range(2, 5));
       clear_log();
 
-      // unconfigured after reset: the next beat waits and nothing leaves
+      // unconfigured after reset, so the next beat waits and nothing leaves
       next = tb_lib::new_job(code, 10 * round + 4, JOB_ZERO, 16'(rand32()));
       id = push_beats(next, 0, 1, 0);
       tb_lib::check_reg(REG_STATUS, 32'h0, 32'h1F);
@@ -763,7 +763,7 @@ module tb_tests_ports
     write_expect(tb_lib::slot_addr(0, 13), 32'h0001_0101, 1'b0, 0, 0, "write");
     flop_read(tb_lib::slot_addr(0, 13), 32'h0, '1, "write");
 
-    // a commit: busy right behind the command, then done
+    // a commit is busy right behind the command, then done
     code = small_code(1);
     code.iter_cap = 32;
     tb_lib::program_code(code);
@@ -778,7 +778,7 @@ module tb_tests_ports
     write_expect(REG_IRQ_STATUS, 32'h1, 1'b0, 0, 0, "clear");
     local_read(REG_IRQ_STATUS, 32'h0, '1, "read behind clear of IRQ_STATUS");
 
-    // a refused commit: busy right behind it, the rules after it
+    // a refused commit is busy right behind it, and its rules follow
     write_expect(REG_CFG_GEOMETRY, 32'h0, 1'b0, 0, 0, "bad commit");
     write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "bad commit");
     local_read(REG_STATUS, 32'h6, 32'h6, "read behind a refused commit");
@@ -812,7 +812,7 @@ module tb_tests_ports
     local_read(REG_STAT_BASE, 32'd0, '1, "read behind snapshot after clear");
     local_read(APB_ADDR_W'(REG_HIST_BASE + 4 * (CONF_FULL >> 3)), 32'd0, '1, "snapshot after clear");
 
-    // flush: no job open right behind it
+    // no job open right behind a flush
     job = tb_lib::new_job(code, 3, JOB_ZERO, 16'h0);
     tb_expect::expect_beat(job.frame_error_beat(16'h0), BEAT_ALL);
     id = push_beats(job, 0, 1, 0);
