@@ -672,6 +672,41 @@ def test_cap_sweep(rng):
     return s
 
 
+def test_timing_jobs(rng):
+    """Jobs replayed by the timing tests at chosen deadlines and cycles: the same windows under two
+    banks that decide them differently, zero logicals so that no confidence pass follows convergence."""
+    s = start("timing_jobs", m.SMALL)
+    code = codes.small_codes()[2]
+    code.check_limits(mb_max=3, nb_max=6, z_max=4, slots=4)
+    priors = rng.integers(4, 13, size=(code.nb, code.z))
+    frames = 6000
+    detectors = (rng.random((frames, code.mb, code.z)) < 0.15).astype(np.uint8)
+    result = decode_batch(code, priors, detectors, norm=12, cap=8, logicals=0)
+    zero = np.zeros((code.mb, code.z), dtype=np.uint8)
+    picks = [zero]
+    counts = sorted({int(k) for k in result.iterations[result.converged] if k > 0})
+    assert len(counts) >= 4, "too few iteration counts among the converging jobs"
+    for k in counts[:4]:
+        hits = np.flatnonzero(result.converged & (result.iterations == k))
+        picks += [detectors[index] for index in hits[:2]]
+    misses = np.flatnonzero(~result.converged)
+    assert len(misses) >= 2, "every job converges"
+    picks += [detectors[index] for index in misses[:2]]
+    outcomes = [int(rng.integers(1, 1 << 16)) for _ in picks]
+
+    s.note("bank A: cap 8, threshold 0, no mask")
+    s.program(code, priors, norm=12, cap=8, logicals=0, threshold=0, mask=0)
+    s.enable()
+    for tag, (window, outcome) in enumerate(zip(picks, outcomes)):
+        s.job(code, window, outcome, tag=tag)
+    s.note("bank B: cap 2, every outcome bit checked")
+    s.program(code, priors, norm=10, cap=2, logicals=0, threshold=0, mask=0xFFFF)
+    for tag, (window, outcome) in enumerate(zip(picks, outcomes)):
+        s.job(code, window, outcome, tag=tag)
+    s.drain()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -692,6 +727,7 @@ TESTS = {
     "small_code": test_small,
     "full_size": test_full_size,
     "cap_sweep": test_cap_sweep,
+    "timing_jobs": test_timing_jobs,
 }
 
 
