@@ -37,6 +37,8 @@ TESTS = [
     ("timeout", "small"),
     ("latency", "full"),
     ("throughput", "full"),
+    ("timing_covers", "small"),
+    ("bank_switch", "small"),
 ]
 
 # unit testbenches: name, file list, top
@@ -242,6 +244,10 @@ def main():
     known = read_known_issues(Path(args.known_issues))
 
     tests = [Test(name, size) for name, size in TESTS]
+    # the timing tests read the model's job file from the vector folder
+    if args.vectors:
+        for test in tests:
+            test.plusargs.append(f"+VECTOR_DIR={Path(args.vectors).resolve()}")
     tests += [Test(name, "small", unit=(filelist, top)) for name, filelist, top in UNIT_TESTS]
     if args.vectors:
         folder = Path(args.vectors).resolve()

@@ -1,6 +1,7 @@
 dv/tb/tb_pkg.sv
 dv/tb/tb_bus_pkg.sv
 dv/tb/tb_lib_pkg.sv
+dv/tb/tb_timing_pkg.sv
 dv/tb/tb_apb_master.sv
 dv/tb/tb_aggregator.sv
 dv/tb/tb_sequencer.sv
@@ -12,4 +13,5 @@ dv/tb/tb_port_sva.sv
 dv/tb/tb_vector_player.sv
 dv/tb/tb_tests_flow.sv
 dv/tb/tb_tests_control.sv
+dv/tb/tb_tests_timing.sv
 dv/tb/tb_top.sv

@@ -3,6 +3,7 @@ module tb_tests_control
   import tb_pkg::*;
   import tb_bus_pkg::*;
   import tb_lib_pkg::*;
+  import tb_timing_pkg::*;
 ();
 
   localparam logic [31:0] CMD_COMMIT = 32'h1;
@@ -344,90 +345,229 @@ module tb_tests_control
     if (tb_top.u_apb.wait_cycles == waits_before) tb_error("table: no access waited for the datapath");
   endtask
 
-  // the deadline gate keeps real expiries away from the ports, so the expired level of a window
-  // is forced at the top level to reach the timeout path of the core and the decision unit; the
-  // force ends at that window's token handshake, as the real level does
-  int unsigned tokens_seen = 0;
-  bit expiry_forced = 1'b0;
-  int unsigned forced_window = 0;
-
-  always @(posedge tb_top.clk) begin
-    if (tb_top.rst_n && tb_top.u_dut.core_decision_token_valid && tb_top.u_dut.decision_core_token_ready) begin
-      tokens_seen++;
-      if (expiry_forced && tb_top.u_dut.core_decision_token.window == forced_window) begin
-        release tb_top.u_dut.decision_core_expired;
-        expiry_forced = 1'b0;
-      end
-    end
-  end
-
-  task automatic expire_window(input int unsigned window);
-    forced_window = window;
-    expiry_forced = 1'b1;
-    force tb_top.u_dut.decision_core_expired = WINDOWS'(1) << window;
-  endtask
-
-  task automatic test_timeout();
-    tb_code code;
-    tb_job job;
-    tb_job queued;
+  // one job at one deadline with the decision stream open
+  task automatic expiry_run(input tb_file_job job, input int unsigned tag, input int unsigned deadline,
+                            output bit timed_out, output int unsigned latency);
     bit ok;
-    int unsigned window;
-    int unsigned jobs;
-    int unsigned timeouts;
-    longint unsigned expiry_cycle;
-    longint unsigned decision_cycle;
+    int unsigned received_count;
     decision_beat_t beat;
 
-    code = small_code(1);
-    tb_lib::configure(code);
+    tb_timing::set_deadline(deadline);
+    tb_top.u_latency.clear();
+    received_count = tb_top.u_scoreboard.received.size();
+    tb_expect::expect_either(job.expected_as(tag), BEAT_ALL, job.timeout_as(tag), BEAT_ALL);
+    tb_timing::send(job, tag, 0, ok);
+    tb_lib::drain(2000);
+    timed_out = 1'b0;
+    latency = 0;
+    if (tb_top.u_scoreboard.received.size() != received_count + 1 || tb_top.u_latency.measured != 1) begin
+      tb_error($sformatf("timeout: no single decision for tag %0d at deadline %0d", tag, deadline));
+      return;
+    end
+    beat = tb_top.u_scoreboard.received[received_count];
+    timed_out = (beat.status == STATUS_TIMEOUT);
+    latency = tb_top.u_latency.latency[0];
+  endtask
+
+  // the output FIFO is filled by decisions of a bank with the largest deadline, then the job is
+  // sent under a bank with the given deadline and the decision stream opens r cycles after its
+  // last beat; returns 1 for a timeout
+  task automatic stalled_run(input tb_file_job job, input tb_file_job filler, input int unsigned tag,
+                             input int unsigned deadline, input int unsigned release_delay,
+                             input int unsigned settle, output bit timed_out);
+    bit ok;
+    bit error;
+    int unsigned received_count;
+    longint unsigned last_beat;
+    logic [31:0] value;
+    decision_beat_t beat;
+
+    tb_timing::set_deadline(DEADLINE_MAX);
+    tb_top.u_sequencer.mode = READY_STALLED;
+    for (int index = 0; index < OUT_FIFO_DEPTH; index++) begin
+      tb_expect::expect_beat(filler.expected_as(tag + index), BEAT_ALL);
+      tb_timing::send(filler, tag + index, 0, ok);
+    end
+    tb_lib::cycles(settle);
+
+    // the new bank is active MB_MAX + 4 cycles after the commit write
+    tb_lib::write_reg(REG_CFG_DEADLINE, 32'(deadline));
+    tb_apb::write(REG_CMD, 32'h1, error);
+    if (error) tb_error("timeout: commit refused");
+    tb_lib::cycles(MB_MAX + 8);
+
+    received_count = tb_top.u_scoreboard.received.size();
+    tb_expect::expect_either(job.expected_as(tag + OUT_FIFO_DEPTH), BEAT_ALL, job.timeout_as(tag + OUT_FIFO_DEPTH),
+                             BEAT_ALL);
+    tb_timing::send(job, tag + OUT_FIFO_DEPTH, 0, ok);
+    last_beat = tb_clock::cycle;
+    tb_timing::wait_until(last_beat + release_delay);
+    tb_top.u_sequencer.mode = READY_ALWAYS;
+    tb_lib::drain(3000);
+    tb_lib::wait_commit(value);
+    timed_out = 1'b0;
+    if (tb_top.u_scoreboard.received.size() != received_count + OUT_FIFO_DEPTH + 1) begin
+      tb_error($sformatf("timeout: %0d decisions after a stalled run, expected %0d",
+                         tb_top.u_scoreboard.received.size() - received_count, OUT_FIFO_DEPTH + 1));
+      return;
+    end
+    beat = tb_top.u_scoreboard.received[received_count+OUT_FIFO_DEPTH];
+    timed_out = (beat.status == STATUS_TIMEOUT);
+  endtask
+
+  // expiries placed by the deadline and by stalls of the decision stream, from before decoding
+  // starts to after the token, on a zero-syndrome, a converging and a non-converging job
+  task automatic test_timeout();
+    localparam int unsigned KINDS = 3;
+    tb_file_job job;
+    tb_file_job filler;
+    int unsigned kind_index[KINDS];
+    int unsigned reference[KINDS];
+    int unsigned threshold[KINDS];
+    bit outcome[int unsigned];
+    int unsigned latency[int unsigned];
+    int unsigned offset;
+    int unsigned tag;
+    int unsigned jobs;
+    int unsigned timeouts_before;
+    int unsigned timeouts;
+    int unsigned settle;
+    int first_normal;
+    int stall_threshold;
+    int stall_offset;
+    int low;
+    bit timed_out;
+    bit found_threshold;
+    int unsigned swept;
+
+    tb_timing::load();
+    if (error_count != 0) return;
+    tb_timing::activate(BANK_A, DEADLINE_MAX);
     tb_lib::write_reg(REG_IRQ_ENABLE, 32'h10);
-    tb_top.u_scoreboard.clear_received();
-    window = 0;
+    tb_lib::write_reg(REG_IRQ_STATUS, 32'h1F);
+    tb_lib::write_reg(REG_CMD, 32'h8);
+    tb_top.u_sequencer.mode = READY_ALWAYS;
+    tb_stream::gap_max = 0;
+    timeouts_before = tb_top.u_scoreboard.timeouts;
+    kind_index[0] = tb_timing::find(1'b1, 0, 1'b0);
+    kind_index[1] = tb_timing::find(1'b1, 1, 1'b1);
+    kind_index[2] = tb_timing::find(1'b0, 0, 1'b1);
+    tag = 0;
     jobs = 0;
 
-    // expiry while decoding, swept across the end of the job
-    for (int delay = 0; delay < code.job_cycles() + 8; delay += 3) begin
-      job = tb_lib::new_job(code, jobs, JOB_STUCK, 16'(rand32()));
-      tb_expect::expect_either(job.expected, job.expected_mask, job.timeout_beat(), BEAT_ALL);
-      tb_lib::send_job(job, 0, ok);
-      tb_lib::cycles(delay);
-      expiry_cycle = tb_top.u_scoreboard.cycle;
-      if (tokens_seen <= jobs) expire_window(window);
-      tb_lib::drain(2000);
-      if (expiry_forced) tb_error("timeout: no token for the expired window");
-      decision_cycle = tb_top.u_scoreboard.received_cycle[jobs];
-      beat = tb_top.u_scoreboard.received[jobs];
-      if (beat.status == STATUS_TIMEOUT && decision_cycle > expiry_cycle + 16)
-        tb_error($sformatf("timeout: decision %0d cycles after the expiry", decision_cycle - expiry_cycle));
-      if (beat.status == STATUS_DECODED && decision_cycle > expiry_cycle + 8)
-        tb_error($sformatf("timeout: job decoded %0d cycles after its window expired",
-                           decision_cycle - expiry_cycle));
-      window ^= 1;
+    // deadline sweep with the decision stream open: timeouts below one deadline, normal results
+    // from it on, and the same distance from that deadline to the latency for every job
+    offset = 0;
+    swept = 0;
+    for (int kind = 0; kind < KINDS; kind++) begin
+      job = tb_timing::job(BANK_A, kind_index[kind]);
+      expiry_run(job, tag, DEADLINE_MAX, timed_out, reference[kind]);
+      tag++;
       jobs++;
+      if (timed_out) tb_error("timeout: job timed out at the largest deadline");
+      outcome.delete();
+      latency.delete();
+      for (int unsigned deadline = 0; deadline <= reference[kind] + 2; deadline++) begin
+        expiry_run(job, tag, deadline, timed_out, latency[deadline]);
+        outcome[deadline] = timed_out;
+        tag++;
+        jobs++;
+      end
+      first_normal = -1;
+      for (int unsigned deadline = 0; deadline <= reference[kind] + 2; deadline++) begin
+        if (!outcome[deadline] && first_normal < 0) first_normal = deadline;
+        if (first_normal >= 0 && outcome[deadline])
+          tb_error($sformatf("timeout: job %0d timed out at deadline %0d after a normal result at %0d",
+                             kind_index[kind], deadline, first_normal));
+      end
+      if (first_normal <= 0) begin
+        tb_error($sformatf("timeout: job %0d has no timeout below a normal result (first normal %0d)",
+                           kind_index[kind], first_normal));
+        continue;
+      end
+      threshold[kind] = first_normal;
+
+      // a token of the expiry cycle leaves through a flop, and the job closed a cycle after its last beat
+      if (reference[kind] < threshold[kind] + 3)
+        tb_error($sformatf("timeout: normal result at deadline %0d with a latency of %0d", threshold[kind],
+                           reference[kind]));
+      if (kind == 0) offset = reference[kind] - threshold[kind];
+      else if (reference[kind] - threshold[kind] != offset)
+        tb_error($sformatf("timeout: job %0d expires at %0d cycles before its decision, job %0d at %0d",
+                           kind_index[kind], reference[kind] - threshold[kind], kind_index[0], offset));
+      for (int unsigned deadline = 0; deadline <= reference[kind] + 2; deadline++) begin
+        if (!outcome[deadline] && latency[deadline] != reference[kind])
+          tb_error($sformatf("timeout: normal result after %0d cycles at deadline %0d, %0d at the largest",
+                             latency[deadline], deadline, reference[kind]));
+        if (outcome[deadline] && latency[deadline] > offset + deadline + 8)
+          tb_error($sformatf("timeout: decision %0d cycles after the last beat at deadline %0d, limit %0d",
+                             latency[deadline], deadline, offset + deadline + 8));
+      end
+      tb_info($sformatf("timeout: job %0d, latency %0d, first normal result at deadline %0d",
+                        kind_index[kind], reference[kind], threshold[kind]));
+      swept++;
+    end
+    if (swept != KINDS) return;
+
+    // the output FIFO full from before the job closes: deadline 0 expires while it is full, and
+    // from then on the job's counter starts when the stream opens, so the deadline at which the
+    // result turns normal falls by one for every cycle of stall
+    filler = tb_timing::job(BANK_A, kind_index[0]);
+    job = tb_timing::job(BANK_A, kind_index[2]);
+    settle = OUT_FIFO_DEPTH * (reference[0] + 8);
+    stall_offset = 0;
+    found_threshold = 1'b0;
+    for (int unsigned delay = 0; delay <= reference[2] + 8; delay += 12) begin
+      outcome.delete();
+      low = int'(threshold[2]) - int'(delay) - 4;
+      if (low < 1) low = 1;
+      stalled_run(job, filler, tag, 0, delay, settle, timed_out);
+      if (!timed_out) tb_error($sformatf("timeout: normal result at deadline 0 with the output FIFO full"));
+      tag += OUT_FIFO_DEPTH + 1;
+      jobs += OUT_FIFO_DEPTH + 1;
+      for (int deadline = low; deadline <= low + 8; deadline++) begin
+        stalled_run(job, filler, tag, deadline, delay, settle, outcome[deadline]);
+        tag += OUT_FIFO_DEPTH + 1;
+        jobs += OUT_FIFO_DEPTH + 1;
+      end
+      stall_threshold = -1;
+      for (int deadline = low; deadline <= low + 8; deadline++) begin
+        if (!outcome[deadline] && stall_threshold < 0) stall_threshold = deadline;
+        if (stall_threshold >= 0 && outcome[deadline])
+          tb_error($sformatf("timeout: stall %0d, timeout at deadline %0d after a normal result at %0d",
+                             delay, deadline, stall_threshold));
+      end
+      if (stall_threshold > low) begin
+        tb_info($sformatf("timeout: stall %0d, first normal result at deadline %0d", delay, stall_threshold));
+        if (!found_threshold) stall_offset = stall_threshold + int'(delay) - int'(threshold[2]);
+        else if (stall_threshold + int'(delay) - int'(threshold[2]) != stall_offset)
+          tb_error($sformatf("timeout: stall %0d moved the first normal result by %0d cycles, not %0d",
+                             delay, int'(threshold[2]) - stall_threshold, int'(delay) - stall_offset));
+        found_threshold = 1'b1;
+      end else if (stall_threshold < 0) begin
+        tb_error($sformatf("timeout: stall %0d, no normal result up to deadline %0d", delay, low + 8));
+      end else if (low > 1) begin
+        tb_error($sformatf("timeout: stall %0d, normal result already at deadline %0d", delay, low));
+      end
     end
 
-    // expiry of a job waiting behind another
-    for (int round = 0; round < 4; round++) begin
-      job = tb_lib::new_job(code, jobs, JOB_STUCK, 16'(rand32()));
-      queued = tb_lib::new_job(code, jobs + 1, (round % 2 == 0) ? JOB_ZERO : JOB_STUCK, 16'(rand32()));
-      tb_lib::expect_job(job);
-      tb_expect::expect_beat(queued.timeout_beat(), BEAT_ALL);
-      tb_lib::send_job(job, 0, ok);
-      tb_lib::send_job(queued, 0, ok);
-      expire_window(window ^ 1);
-      tb_lib::drain(2000);
-      if (expiry_forced) tb_error("timeout: no token for the expired window");
-      jobs += 2;
-    end
+    // an unstalled count starts two cycles after the last beat (input slice, close), a stalled one
+    // three cycles after the release is requested (sequencer flop, pop, room), so a release delay
+    // of r cycles costs r + 1 cycles of deadline
+    if (!found_threshold) tb_error("timeout: no stall placed the expiry at the end of the job");
+    if (stall_offset != -1)
+      tb_error($sformatf("timeout: a stall of r cycles lowered the first normal deadline by r + %0d, not r + 1",
+                         -stall_offset));
 
-    timeouts = tb_top.u_scoreboard.timeouts;
+    // interrupt and statistics
+    timeouts = tb_top.u_scoreboard.timeouts - timeouts_before;
     tb_info($sformatf("timeout: %0d of %0d jobs timed out", timeouts, jobs));
-    if (timeouts < 8) tb_error("timeout: too few expiries reached the decision stream");
-    tb_lib::cycles(4);
     tb_lib::check_reg(REG_IRQ_STATUS, 32'h10, 32'h10);
     if (!tb_top.irq) tb_error("timeout: irq_o low with a timeout pending");
-    tb_lib::check_stats(jobs, 0, 0, 0, timeouts, 0, CONF_FULL >> 3, 0);
+    tb_lib::write_reg(REG_CMD, 32'h4);
+    tb_lib::check_reg(REG_STAT_BASE, 32'(jobs), '1);
+    tb_lib::check_reg(APB_ADDR_W'(REG_STAT_BASE + 12), 32'h0, '1);
+    tb_lib::check_reg(APB_ADDR_W'(REG_STAT_BASE + 16), 32'(timeouts), '1);
   endtask
 
   task automatic run(input string name, output bit found);

@@ -150,6 +150,8 @@ module tb_top;
 
   tb_tests_control u_control ();
 
+  tb_tests_timing u_timing ();
+
   // asserted at any point of a cycle, released just after a rising edge; the bus models drive
   // at the falling edge, so an access or beat queued on return lands in the first cycle after reset
   task automatic apply_reset(input int unsigned hold, input int unsigned phase);
@@ -211,6 +213,7 @@ module tb_top;
     end else begin
       u_flow.run(test, found);
       if (!found) u_control.run(test, found);
+      if (!found) u_timing.run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
     end
 

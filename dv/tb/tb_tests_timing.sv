@@ -1,0 +1,253 @@
+module tb_tests_timing
+  import imb_pkg::*;
+  import tb_pkg::*;
+  import tb_bus_pkg::*;
+  import tb_lib_pkg::*;
+  import tb_timing_pkg::*;
+();
+
+  localparam logic [31:0] CMD_COMMIT = 32'h1;
+  localparam logic [31:0] CMD_SNAPSHOT = 32'h4;
+  localparam logic [31:0] CMD_CLEAR = 32'h8;
+  localparam int unsigned CONVERGED_BIN = CONF_FULL >> 3;
+
+  // snapshot, then the six counters and the one bin that zero-syndrome jobs can reach
+  task automatic check_snapshot(input string label, input int unsigned decisions, input int unsigned accepts,
+                                input int unsigned converged, input int unsigned timeouts,
+                                input int unsigned bin_count);
+    logic [31:0] value;
+    int unsigned expected[STAT_COUNTERS];
+    expected[0] = decisions;
+    expected[1] = accepts;
+    expected[2] = converged;
+    expected[3] = 0;
+    expected[4] = timeouts;
+    expected[5] = 0;
+    tb_lib::write_reg(REG_CMD, CMD_SNAPSHOT);
+    for (int index = 0; index < STAT_COUNTERS; index++) begin
+      tb_lib::read_reg(APB_ADDR_W'(REG_STAT_BASE + index * 4), value);
+      if (value !== expected[index])
+        tb_error($sformatf("%s: counter %0d is %0d, expected %0d", label, index, value, expected[index]));
+    end
+    tb_lib::read_reg(APB_ADDR_W'(REG_HIST_BASE + CONVERGED_BIN * 4), value);
+    if (value !== bin_count) tb_error($sformatf("%s: bin %0d is %0d, expected %0d", label, CONVERGED_BIN, value,
+                                                bin_count));
+  endtask
+
+  // every job followed at once by a queued job, so that the next job starts as soon as the first
+  // one ends, by convergence, by the iteration cap or by a timeout
+  task automatic clear_in_flight(inout int unsigned tag);
+    tb_file_job first;
+    tb_file_job second;
+    bit ok;
+    bit error;
+    logic [31:0] value;
+
+    for (int unsigned bank = BANK_B; bank <= BANK_B + 1; bank++) begin
+      tb_timing::activate(bank % 2, DEADLINE_MAX);
+      for (int index = 0; index < tb_timing::jobs[bank%2].size(); index++) begin
+        first = tb_timing::job(bank % 2, index);
+        for (int other = 0; other < tb_timing::jobs[bank%2].size(); other++) begin
+          second = tb_timing::job(bank % 2, other);
+          tb_expect::expect_beat(first.expected_as(tag), BEAT_ALL);
+          tb_expect::expect_beat(second.expected_as(tag + 1), BEAT_ALL);
+          tb_timing::send(first, tag, 0, ok);
+          tb_timing::send(second, tag + 1, 0, ok);
+          tb_lib::drain(2000);
+          tag += 2;
+        end
+      end
+    end
+
+    // the first job stopped by its deadline at points through its decoding; the second job is
+    // bound to a bank with the largest deadline, so that the admission rule lets it queue
+    first = tb_timing::job(BANK_A, tb_timing::find(1'b0, 0, 1'b1));
+    second = tb_timing::job(BANK_A, tb_timing::find(1'b1, 0, 1'b0));
+    for (int unsigned deadline = 24; deadline < 64; deadline++) begin
+      tb_timing::set_deadline(deadline);
+      tb_expect::expect_either(first.expected_as(tag), BEAT_ALL, first.timeout_as(tag), BEAT_ALL);
+      tb_expect::expect_beat(second.expected_as(tag + 1), BEAT_ALL);
+      tb_timing::send(first, tag, 0, ok);
+      tb_lib::write_reg(REG_CFG_DEADLINE, DEADLINE_MAX);
+      tb_apb::write(REG_CMD, CMD_COMMIT, error);
+      if (error) tb_error("clear in flight: commit refused");
+      tb_lib::cycles(MB_MAX + 5);
+      tb_timing::send(second, tag + 1, 0, ok);
+      tb_lib::drain(2000);
+      tb_lib::wait_commit(value);
+      tag += 2;
+    end
+  endtask
+
+  // deadline 0 expires the cycle after the job closes, while decisions fill the output FIFO
+  task automatic expiry_while_full(inout int unsigned tag);
+    tb_file_job filler;
+    tb_file_job job;
+    bit ok;
+    bit error;
+    logic [31:0] value;
+
+    filler = tb_timing::job(BANK_A, tb_timing::find(1'b1, 0, 1'b0));
+    job = tb_timing::job(BANK_A, tb_timing::find(1'b0, 0, 1'b1));
+    tb_lib::write_reg(REG_CMD, CMD_CLEAR);
+    tb_lib::write_reg(REG_IRQ_STATUS, 32'h1F);
+    tb_top.u_sequencer.mode = READY_STALLED;
+    for (int index = 0; index < OUT_FIFO_DEPTH; index++) begin
+      tb_expect::expect_beat(filler.expected_as(tag), BEAT_ALL);
+      tb_timing::send(filler, tag, 0, ok);
+      tag++;
+    end
+    tb_lib::cycles(800);
+    tb_lib::write_reg(REG_CFG_DEADLINE, 32'h0);
+    tb_apb::write(REG_CMD, CMD_COMMIT, error);
+    if (error) tb_error("expiry while full: commit refused");
+    tb_lib::cycles(MB_MAX + 8);
+    tb_expect::expect_beat(job.timeout_as(tag), BEAT_ALL);
+    tb_timing::send(job, tag, 0, ok);
+    tag++;
+    tb_lib::cycles(200);
+    if (tb_top.m_axis_tvalid !== 1'b1) tb_error("expiry while full: no decision waiting on m_axis");
+    tb_lib::check_reg(REG_IRQ_STATUS, 32'h0, 32'h10);
+    tb_top.u_sequencer.mode = READY_ALWAYS;
+    tb_lib::drain(2000);
+    tb_lib::wait_commit(value);
+    tb_lib::check_reg(REG_IRQ_STATUS, 32'h10, 32'h10);
+    check_snapshot("expiry while full", OUT_FIFO_DEPTH + 1, (filler.expected[8] ? OUT_FIFO_DEPTH : 0),
+                   OUT_FIFO_DEPTH, 1, OUT_FIFO_DEPTH);
+    tb_timing::set_deadline(DEADLINE_MAX);
+  endtask
+
+  // a write completes at the second edge after it is queued, and the clear acts one cycle later;
+  // TREADY is raised for that one cycle only, so one held decision leaves in the clear cycle
+  task automatic clear_with_decision(inout int unsigned tag);
+    tb_file_job filler;
+    bit ok;
+    bit error;
+    longint unsigned queued;
+    longint unsigned completed;
+    int unsigned received_count;
+    int unsigned accepts;
+
+    filler = tb_timing::job(BANK_A, tb_timing::find(1'b1, 0, 1'b0));
+    accepts = filler.expected[8] ? 1 : 0;
+    tb_top.u_sequencer.mode = READY_STALLED;
+    for (int index = 0; index < 3; index++) begin
+      tb_expect::expect_beat(filler.expected_as(tag), BEAT_ALL);
+      tb_timing::send(filler, tag, 0, ok);
+      tag++;
+    end
+    tb_lib::cycles(600);
+    received_count = tb_top.u_scoreboard.received.size();
+    queued = tb_clock::cycle;
+    fork
+      tb_apb::write(REG_CMD, CMD_CLEAR, error);
+      begin
+        @(tb_clock::tick);
+        tb_top.u_sequencer.mode = READY_ALWAYS;
+        @(tb_clock::tick);
+        tb_top.u_sequencer.mode = READY_STALLED;
+      end
+    join
+    completed = tb_clock::cycle;
+    if (error) tb_error("clear: write refused");
+    if (completed != queued + 2)
+      tb_error($sformatf("clear: write completed %0d cycles after it was queued, not 2", completed - queued));
+    tb_lib::cycles(4);
+    if (tb_top.u_scoreboard.received.size() != received_count + 1)
+      tb_error($sformatf("clear: %0d decisions left in the clear cycle, expected 1",
+                         tb_top.u_scoreboard.received.size() - received_count));
+
+    // the decision of the clear cycle is lost, the two after it are counted
+    check_snapshot("clear", 0, 0, 0, 0, 0);
+    tb_top.u_sequencer.mode = READY_ALWAYS;
+    tb_lib::drain(2000);
+    tb_lib::cycles(4);
+    check_snapshot("clear", 2, 2 * accepts, 2, 0, 2);
+  endtask
+
+  task automatic test_covers();
+    int unsigned tag;
+
+    tb_timing::load();
+    if (error_count != 0) return;
+    tb_timing::activate(BANK_A, DEADLINE_MAX);
+    tb_top.u_sequencer.mode = READY_ALWAYS;
+    tb_stream::gap_max = 0;
+    tag = 0;
+    clear_in_flight(tag);
+    expiry_while_full(tag);
+    clear_with_decision(tag);
+  endtask
+
+  // a commit switches banks MB_MAX + 4 cycles after its write completes; the first beat of a job,
+  // accepted at the port one cycle received_count ingest takes it, lands one cycle received_count, in and after
+  // that cycle, and the job binds to the bank active when ingest takes it
+  task automatic test_bank_switch();
+    tb_file_job old_job;
+    tb_file_job new_job;
+    int chosen;
+    int unsigned tag;
+    bit ok;
+    bit error;
+    longint unsigned completed;
+    longint unsigned target;
+    longint unsigned accepted;
+    logic [31:0] value;
+    logic [63:0] expected;
+
+    tb_timing::load();
+    if (error_count != 0) return;
+    tb_top.u_sequencer.mode = READY_ALWAYS;
+    tb_stream::gap_max = 0;
+    chosen = -1;
+    for (int index = 0; index < tb_timing::jobs[BANK_A].size(); index++) begin
+      if (chosen < 0 && tb_timing::jobs[BANK_A][index].expected != tb_timing::jobs[BANK_B][index].expected)
+        chosen = index;
+    end
+    if (chosen < 0) begin
+      tb_error("bank switch: no job that the two banks decide differently");
+      return;
+    end
+    old_job = tb_timing::job(BANK_A, chosen);
+    new_job = tb_timing::job(BANK_B, chosen);
+    tag = 40;
+
+    for (int offset = -1; offset <= 1; offset++) begin
+      tb_timing::activate(BANK_A, DEADLINE_MAX);
+      tb_timing::write_bank(BANK_B, DEADLINE_MAX);
+      tb_lib::cycles(8);
+      expected = (offset <= 0) ? old_job.expected_as(tag) : new_job.expected_as(tag);
+      tb_expect::expect_beat(expected, BEAT_ALL);
+
+      tb_apb::write(REG_CMD, CMD_COMMIT, error);
+      completed = tb_clock::cycle;
+      if (error) tb_error("bank switch: commit refused");
+      target = longint'(completed) + longint'(MB_MAX) + 3 + longint'(offset);
+      tb_timing::send_at(old_job, tag, 0, target, accepted);
+
+      if (accepted != target)
+        tb_error($sformatf("bank switch: first beat accepted at edge %0d, placed for edge %0d", accepted, target));
+      for (int beat = 1; beat < old_job.beats; beat++) begin
+        logic [TUSER_W-1:0] user;
+        user = old_job.user[beat];
+        user[TAG_W-1:0] = TAG_W'(tag);
+        tb_stream::send(old_job.data[beat], user, old_job.last[beat], 0, ok);
+      end
+      tb_lib::drain(2000);
+      tb_lib::wait_commit(value);
+      tb_info($sformatf("bank switch: first beat taken %0d cycles from the switch, decision %s", offset,
+                        (offset <= 0) ? "of the old bank expected" : "of the new bank expected"));
+      tag++;
+    end
+  endtask
+
+  task automatic run(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "timing_covers": test_covers();
+      "bank_switch": test_bank_switch();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+endmodule
