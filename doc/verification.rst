@@ -126,7 +126,8 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
      - one per model vector file: zero syndrome, trapping set, threshold equal and one below, outcome map, zero
        logicals, code switch with a job in flight, framing errors at one and eight rounds, commit errors, register
        map, random jobs on bb144, bb90_r2 and hgp16, convergence at iterations 1 to 6, self-hazard codes of one and
-       two block-rows, small codes, full size, and the check-only sweep at caps 1 and 2
+       two block-rows, small codes, full size, the check-only sweep at caps 1 and 2, and the jobs of the timing
+       tests under both of their banks
    * - ``smoke``
      - random traffic, gaps and backpressure, a code switch, statistics, histogram and interrupts
    * - ``random_init``
@@ -154,8 +155,19 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
    * - ``table_access``
      - APB table access during decoding waits and returns the right data
    * - ``timeout``
-     - expiry while decoding, swept across the end of the job, and while queued (the expired level is forced at the
-       top level, see the known issues)
+     - deadlines from 0 to past the latency of a zero-syndrome, a converging and a non-converging job of the
+       model. Each job times out below one deadline and gets the model's decision from it on, that deadline lies
+       the same number of cycles below the latency for all three jobs, and a timeout leaves within 8 cycles of the
+       expiry. The output FIFO is then filled before the job closes and the decision stream opened at delays
+       through the job, where a delay of r cycles lowers that deadline by r + 1, and deadline 0 expires while the
+       FIFO is full
+   * - ``timing_covers``
+     - every pair of model jobs back to back under two banks, a job stopped by its deadline at 40 points with the
+       next job queued, a deadline expiring while the output FIFO is full, and a statistics clear in the cycle a
+       decision leaves, with the counters read back
+   * - ``bank_switch``
+     - the first beat of a job taken by ingest one cycle before, in and one cycle after the cycle in which a
+       commit switches banks, the decision that of the old, old and new bank
    * - ``unit_shifter``
      - every lifting size and shift, forward and inverse, lanes above Z zero, the stage-2 register
    * - ``unit_cn_array``
