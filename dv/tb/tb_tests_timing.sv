@@ -59,6 +59,23 @@ module tb_tests_timing
       end
     end
 
+    // a job followed by one that a wrong round index closes as a frame error, which the core
+    // returns without decoding
+    for (int index = 0; index < tb_timing::jobs[BANK_A].size(); index++) begin
+      logic [TUSER_W-1:0] user;
+      first = tb_timing::job(BANK_A, index);
+      tb_expect::expect_beat(first.expected_as(tag), BEAT_ALL);
+      tb_expect::expect_beat(make_beat(tag + 1, 1'b0, 1'b0, STATUS_FRAME_ERROR, 0, 0, 0, 0), BEAT_ALL);
+      tb_timing::send(first, tag, 0, ok);
+      user = first.user[0];
+      user[TAG_W-1:0] = TAG_W'(tag + 1);
+      tb_stream::send(first.data[0], user, 1'b0, 0, ok);
+      user[TAG_W+ROUND_W-1:TAG_W] = ROUND_W'(2);
+      tb_stream::send(first.data[1], user, 1'b1, 0, ok);
+      tb_lib::drain(2000);
+      tag += 2;
+    end
+
     // the first job stopped by its deadline at points through its decoding; the second job is
     // bound to a bank with the largest deadline, so that the admission rule lets it queue
     first = tb_timing::job(BANK_A, tb_timing::find(1'b0, 0, 1'b1));
