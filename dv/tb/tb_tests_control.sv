@@ -472,6 +472,7 @@ module tb_tests_control
         outcome[deadline] = timed_out;
         tag++;
         jobs++;
+        if (error_count != 0) return;
       end
       first_normal = -1;
       for (int unsigned deadline = 0; deadline <= reference[kind] + 2; deadline++) begin
@@ -529,6 +530,7 @@ module tb_tests_control
         stalled_run(job, filler, tag, deadline, delay, settle, outcome[deadline]);
         tag += OUT_FIFO_DEPTH + 1;
         jobs += OUT_FIFO_DEPTH + 1;
+        if (error_count != 0) return;
       end
       stall_threshold = -1;
       for (int deadline = low; deadline <= low + 8; deadline++) begin

@@ -55,6 +55,7 @@ module tb_tests_timing
           tb_timing::send(second, tag + 1, 0, ok);
           tb_lib::drain(2000);
           tag += 2;
+          if (error_count != 0) return;
         end
       end
     end
