@@ -236,11 +236,12 @@ Every proof passed when last run, in about two minutes with five proofs in paral
 Coverage
 --------
 
-``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage,
-merges the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its
-reason) and fails below 90%. When last measured it gave 99.7% of lines (789 of 791) and 97.6% of branches (539 of
-552). An earlier run with the full-size build added (``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the
-statistics clear was tested.
+``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage, merges
+the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its reason) and
+fails below 90%. When last measured it gave 99.7% of lines (795 of 797) and 98.2% of branches (559 of 569), and 31 of
+the 33 cover properties of the checkers were hit. In that run the ``deadline`` and ``disable_commit`` tests failed as
+listed known issues and wrote no coverage data, so the target reported a failure. An earlier run with the full-size
+build added (``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the statistics clear was tested.
 
 Not yet run
 -----------

@@ -49,7 +49,7 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 0.08 ns to spare | `make synth` |
 | Cells and area at full size | none stated | 1,086,651 cells, 53,842 registers, 13.79 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
-| RTL line and branch coverage, reduced build and unit testbenches | 90% | 99.7% lines, 97.6% branches | `make coverage` |
+| RTL line and branch coverage, reduced build and unit testbenches | 90% | 99.7% lines, 98.2% branches | `make coverage` |
 
 The comparison figures are given in doc/verification.rst. The timing figure is the synthesis tool's estimate; layout,
 equivalence and gate-level simulation have not been run.
