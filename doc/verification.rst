@@ -162,9 +162,10 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
        through the job, where a delay of r cycles lowers that deadline by r + 1, and deadline 0 expires while the
        FIFO is full
    * - ``timing_covers``
-     - every pair of model jobs back to back under two banks, a job stopped by its deadline at 40 points with the
-       next job queued, a deadline expiring while the output FIFO is full, and a statistics clear in the cycle a
-       decision leaves, with the counters read back
+     - every pair of model jobs back to back under two banks, a frame-error job right after each decoded job, a
+       job stopped by its deadline at 40 points with the next job queued, a deadline expiring while the output
+       FIFO is full, and a statistics clear in the cycle a decision leaves and one cycle before it, with the
+       counters read back (the first decision lost, the second counted)
    * - ``bank_switch``
      - the first beat of a job taken by ingest one cycle before, in and one cycle after the cycle in which a
        commit switches banks, the decision that of the old, old and new bank

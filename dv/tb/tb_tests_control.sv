@@ -523,7 +523,7 @@ module tb_tests_control
       low = int'(threshold[2]) - int'(delay) - 4;
       if (low < 1) low = 1;
       stalled_run(job, filler, tag, 0, delay, settle, timed_out);
-      if (!timed_out) tb_error($sformatf("timeout: normal result at deadline 0 with the output FIFO full"));
+      if (!timed_out) tb_error("timeout: normal result at deadline 0 with the output FIFO full");
       tag += OUT_FIFO_DEPTH + 1;
       jobs += OUT_FIFO_DEPTH + 1;
       for (int deadline = low; deadline <= low + 8; deadline++) begin

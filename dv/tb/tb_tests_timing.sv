@@ -39,16 +39,19 @@ module tb_tests_timing
   task automatic clear_in_flight(inout int unsigned tag);
     tb_file_job first;
     tb_file_job second;
+    int unsigned bank;
     bit ok;
     bit error;
     logic [31:0] value;
 
-    for (int unsigned bank = BANK_B; bank <= BANK_B + 1; bank++) begin
-      tb_timing::activate(bank % 2, DEADLINE_MAX);
-      for (int index = 0; index < tb_timing::jobs[bank%2].size(); index++) begin
-        first = tb_timing::job(bank % 2, index);
-        for (int other = 0; other < tb_timing::jobs[bank%2].size(); other++) begin
-          second = tb_timing::job(bank % 2, other);
+    // bank B first, so that bank A stays active for the rest of the test
+    for (int pass = 0; pass < 2; pass++) begin
+      bank = (pass == 0) ? BANK_B : BANK_A;
+      tb_timing::activate(bank, DEADLINE_MAX);
+      for (int index = 0; index < tb_timing::jobs[bank].size(); index++) begin
+        first = tb_timing::job(bank, index);
+        for (int other = 0; other < tb_timing::jobs[bank].size(); other++) begin
+          second = tb_timing::job(bank, other);
           tb_expect::expect_beat(first.expected_as(tag), BEAT_ALL);
           tb_expect::expect_beat(second.expected_as(tag + 1), BEAT_ALL);
           tb_timing::send(first, tag, 0, ok);
@@ -135,15 +138,42 @@ module tb_tests_timing
     tb_timing::set_deadline(DEADLINE_MAX);
   endtask
 
-  // a write completes at the second edge after it is queued, and the clear acts one cycle later;
-  // TREADY is raised for that one cycle only, so one held decision leaves in the clear cycle
-  task automatic clear_with_decision(inout int unsigned tag);
-    tb_file_job filler;
-    bit ok;
+  // a write completes at the second edge after it is queued and the clear acts one cycle later;
+  // TREADY is raised for one cycle only, so that one held decision leaves in the cycle given
+  // relative to the write's completion
+  task automatic clear_at(input int unsigned offset);
     bit error;
     longint unsigned queued;
     longint unsigned completed;
     int unsigned received_count;
+
+    received_count = tb_top.u_scoreboard.received.size();
+    queued = tb_clock::cycle;
+    fork
+      begin
+        tb_apb::write(REG_CMD, CMD_CLEAR, error);
+        completed = tb_clock::cycle;
+      end
+      begin
+        repeat (offset) @(tb_clock::tick);
+        tb_top.u_sequencer.mode = READY_ALWAYS;
+        @(tb_clock::tick);
+        tb_top.u_sequencer.mode = READY_STALLED;
+      end
+    join
+    if (error) tb_error("clear: write refused");
+    if (completed != queued + 2)
+      tb_error($sformatf("clear: write completed %0d cycles after it was queued, not 2", completed - queued));
+    tb_lib::cycles(4);
+    if (tb_top.u_scoreboard.received.size() != received_count + 1)
+      tb_error($sformatf("clear: %0d decisions left, expected 1",
+                         tb_top.u_scoreboard.received.size() - received_count));
+  endtask
+
+  // a decision leaving in the clear cycle is lost, one leaving a cycle later is counted
+  task automatic clear_with_decision(inout int unsigned tag);
+    tb_file_job filler;
+    bit ok;
     int unsigned accepts;
 
     filler = tb_timing::job(BANK_A, tb_timing::find(1'b1, 0, 1'b0));
@@ -155,28 +185,10 @@ module tb_tests_timing
       tag++;
     end
     tb_lib::cycles(600);
-    received_count = tb_top.u_scoreboard.received.size();
-    queued = tb_clock::cycle;
-    fork
-      tb_apb::write(REG_CMD, CMD_CLEAR, error);
-      begin
-        @(tb_clock::tick);
-        tb_top.u_sequencer.mode = READY_ALWAYS;
-        @(tb_clock::tick);
-        tb_top.u_sequencer.mode = READY_STALLED;
-      end
-    join
-    completed = tb_clock::cycle;
-    if (error) tb_error("clear: write refused");
-    if (completed != queued + 2)
-      tb_error($sformatf("clear: write completed %0d cycles after it was queued, not 2", completed - queued));
-    tb_lib::cycles(4);
-    if (tb_top.u_scoreboard.received.size() != received_count + 1)
-      tb_error($sformatf("clear: %0d decisions left in the clear cycle, expected 1",
-                         tb_top.u_scoreboard.received.size() - received_count));
-
-    // the decision of the clear cycle is lost, the two after it are counted
+    clear_at(1);
     check_snapshot("clear", 0, 0, 0, 0, 0);
+    clear_at(2);
+    check_snapshot("clear", 1, accepts, 1, 0, 1);
     tb_top.u_sequencer.mode = READY_ALWAYS;
     tb_lib::drain(2000);
     tb_lib::cycles(4);
@@ -198,7 +210,7 @@ module tb_tests_timing
   endtask
 
   // a commit switches banks MB_MAX + 4 cycles after its write completes; the first beat of a job,
-  // accepted at the port one cycle received_count ingest takes it, lands one cycle received_count, in and after
+  // accepted at the port one cycle before ingest takes it, lands one cycle before, in and after
   // that cycle, and the job binds to the bank active when ingest takes it
   task automatic test_bank_switch();
     tb_file_job old_job;
