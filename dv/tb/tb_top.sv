@@ -150,6 +150,8 @@ module tb_top;
 
   tb_tests_control u_control ();
 
+  tb_tests_ports u_ports ();
+
   tb_tests_timing u_timing ();
 
   // asserted at any point of a cycle, released just after a rising edge; the bus models drive
@@ -213,6 +215,7 @@ module tb_top;
     end else begin
       u_flow.run(test, found);
       if (!found) u_control.run(test, found);
+      if (!found) u_ports.run(test, found);
       if (!found) u_timing.run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
     end
