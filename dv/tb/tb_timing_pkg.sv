@@ -110,7 +110,7 @@ package tb_timing_pkg;
               end
             end
           end
-          "Q", "R", "G": ;
+          "Q", "R", "E", "G", "X": ;
           default: tb_error($sformatf("timing: unexpected operation %s in %s", op, path));
         endcase
       end
