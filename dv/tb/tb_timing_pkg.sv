@@ -18,10 +18,6 @@ package tb_timing_pkg;
     bit last[8];
     logic [63:0] expected;
 
-    function int unsigned tag();
-      return user[0][TAG_W-1:0];
-    endfunction
-
     function logic [15:0] outcome();
       return user[beats-1][TUSER_W-1:TAG_W+ROUND_W];
     endfunction
