@@ -227,6 +227,10 @@ the two core rows at the reduced build only. No row is waived. Two rows first su
 register-read compare that let unknown bits pass (M17), and a deadline expiry that no test reached at the ports
 (M20).
 
+After the ``timeout`` test moved from a forced expiry to port stimulus, rows M10, M20 and M25 were rerun with the
+planted-fault runner and killed, and each row that names ``timeout`` was also run against that test alone. It kills
+M10, M20, M24 and M25, and M11 and M30 survive it as equivalent rows.
+
 Formal proofs
 -------------
 
@@ -264,10 +268,9 @@ Coverage
 
 ``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage, merges
 the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its reason) and
-fails below 90%. When last measured it gave 99.7% of lines (795 of 797) and 98.2% of branches (559 of 569), and 31 of
-the 33 cover properties of the checkers were hit. In that run the ``deadline`` and ``disable_commit`` tests failed as
-listed known issues and wrote no coverage data, so the target reported a failure. An earlier run with the full-size
-build added (``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the statistics clear was tested.
+fails below 90%. When last measured it gave 100% of lines (801 of 801) and 98.9% of branches (562 of 568), and 34 of
+the 35 cover properties of the checkers were hit. An earlier run with the full-size build added
+(``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the statistics clear was tested.
 
 Not yet run
 -----------

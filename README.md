@@ -52,7 +52,7 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Paths from an input to an output in the same cycle, full size | none | `s_axis_tready_o` only, from TVALID, TUSER and TLAST | `make synth` |
 | Cells and area at full size | none stated | 1,087,641 cells, 53,841 registers, 13.81 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
-| RTL line and branch coverage, reduced build and unit testbenches | 90% | 99.7% lines, 98.2% branches | `make coverage` |
+| RTL line and branch coverage, reduced build and unit testbenches | 90% | 100% lines, 98.9% branches | `make coverage` |
 
 The comparison figures are given in doc/verification.rst. The timing figures are the synthesis estimate of the layout,
 taken from the timing report that `make synth` writes into its build folder. Layout, equivalence and gate-level
