@@ -141,8 +141,7 @@ it. Test names are those of the top-level testbench (``make test``) unless state
      - high
      - A flush leaves ingest in discard with the flushed job as the last job started. Held beats of that job are
        dropped up to its TLAST, and a round-0 beat with a new tag still starts its job.
-     - ``flush``; the one-round case with beats held in the slice is listed in dv/known_issues.txt until a test
-       places it
+     - ``port_flush`` (a held last beat of the flushed job at one and at two rounds, then a good job)
    * - R3
      - Full size, decision stream stalled, both windows taken. Beats 0 and 1 of job 20 are accepted into the slice
        and TREADY falls. Software then commits a code with the same geometry and new slots. When a window frees,
