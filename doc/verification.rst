@@ -129,8 +129,8 @@ own.
      - one per model vector file: zero syndrome, trapping set, threshold equal and one below, outcome map, zero
        logicals, code switch with a job in flight, framing errors at one and eight rounds, commit errors, register
        map with unmapped and misaligned reads refused, random jobs on bb144, bb90_r2 and hgp16, convergence at
-       iterations 1 to 6, self-hazard codes of one and two block-rows, small codes, full size, and the check-only
-       sweep at caps 1 and 2
+       iterations 1 to 6, self-hazard codes of one and two block-rows, small codes, full size, the check-only sweep
+       at caps 1 and 2, and the jobs of the timing tests under both of their banks
    * - ``smoke``
      - random traffic, gaps and backpressure, a code switch, statistics, histogram and interrupts
    * - ``random_init``
@@ -158,8 +158,20 @@ own.
    * - ``table_access``
      - APB table access during decoding waits and returns the right data
    * - ``timeout``
-     - expiry while decoding, swept across the end of the job, and while queued (the expired level is forced at the
-       top level, see the known issues)
+     - deadlines from 0 to past the latency of a zero-syndrome, a converging and a non-converging job of the
+       model. Each job times out below one deadline and gets the model's decision from it on, that deadline lies
+       the same number of cycles below the latency for all three jobs, and a timeout leaves within 8 cycles of the
+       expiry. The output FIFO is then filled before the job closes and the decision stream opened at delays
+       through the job, where a delay of r cycles lowers that deadline by r + 1, and deadline 0 expires while the
+       FIFO is full
+   * - ``timing_covers``
+     - every pair of model jobs back to back under two banks, a frame-error job right after each decoded job, a
+       job stopped by its deadline at 40 points with the next job queued, a deadline expiring while the output
+       FIFO is full, and a statistics clear in the cycle a decision leaves and one cycle before it, with the
+       counters read back (the first decision lost, the second counted)
+   * - ``bank_switch``
+     - the first beat of a job taken by ingest one cycle before, in and one cycle after the cycle in which a
+       commit switches banks, the decision that of the old, old and new bank
    * - ``port_burst``, ``port_toggle``
      - beats back to back through whole jobs at one beat per cycle, and TVALID low between beats with every beat
        accepted in the cycle it is presented
@@ -217,6 +229,10 @@ the two core rows at the reduced build only. No row is waived. Two rows first su
 register-read compare that let unknown bits pass (M17), and a deadline expiry that no test reached at the ports
 (M20).
 
+After the ``timeout`` test moved from a forced expiry to port stimulus, rows M10, M20 and M25 were rerun with the
+planted-fault runner and killed, and each row that names ``timeout`` was also run against that test alone. It kills
+M10, M20, M24 and M25, and M11 and M30 survive it as equivalent rows.
+
 Formal proofs
 -------------
 
@@ -252,11 +268,11 @@ Every proof passed when last run, in about two minutes with five proofs in paral
 Coverage
 --------
 
-``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage,
-merges the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its
-reason) and fails below 90%. When last measured it gave 99.7% of lines (789 of 791) and 97.6% of branches (539 of
-552). An earlier run with the full-size build added (``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the
-statistics clear was tested.
+``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage, merges
+the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its reason) and
+fails below 90%. When last measured it gave 100% of lines (801 of 801) and 98.9% of branches (562 of 568), and 34 of
+the 35 cover properties of the checkers were hit. An earlier run with the full-size build added
+(``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the statistics clear was tested.
 
 Not yet run
 -----------
