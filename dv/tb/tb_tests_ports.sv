@@ -899,6 +899,12 @@ module tb_tests_ports
     flop_read(tb_lib::slot_addr(0, 0), code.slot_word(0, 0), '1, "after refused writes");
     read_expect(tb_lib::llr_addr(0, 0), {4{8'(code.prior)}}, '1, 1'b0, 1, TABLE_WAIT_MAX, "after refused writes");
 
+    // one decision in the live counters, so that a refused clear or snapshot would show
+    job = tb_lib::new_job(code, 0, JOB_ZERO, 16'h0);
+    tb_lib::expect_job(job);
+    id = push_beats(job, 0, 2, 0);
+    tb_lib::drain(2000);
+
     // the access right behind a commit write already sees the commit busy
     write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
     write_expect(REG_CFG_DEADLINE, 32'd100, 1'b1, 0, 0, "behind commit");
@@ -912,6 +918,8 @@ module tb_tests_ports
     flop_read(REG_CFG_DEADLINE, 32'(code.deadline), '1, "behind commit");
     read_expect(tb_lib::llr_addr(2, 0), {4{8'(code.prior)}}, '1, 1'b0, 1, TABLE_WAIT_MAX, "behind commit");
     local_read(REG_COMMIT_ERROR, 32'h0, '1, "behind commit");
+    write_expect(REG_CMD, CMD_SNAPSHOT, 1'b0, 0, 0, "refused clear");
+    local_read(REG_STAT_BASE, 32'd1, '1, "refused clear");
 
     // a commit held busy by a job of the old bank
     job = tb_lib::new_job(code, 1, JOB_STUCK, 16'(rand32()));
@@ -932,7 +940,9 @@ module tb_tests_ports
     local_read(REG_STATUS, 32'h2, 32'h2, "busy");
     tb_lib::drain(3000);
     tb_lib::wait_commit(value);
-    local_read(REG_STAT_BASE, 32'h0, '1, "refused command");
+    local_read(REG_STAT_BASE, 32'd1, '1, "refused snapshot");
+    write_expect(REG_CMD, CMD_SNAPSHOT, 1'b0, 0, 0, "refused snapshot");
+    local_read(REG_STAT_BASE, 32'd2, '1, "refused snapshot");
     local_read(REG_COMMIT_ERROR, 32'h0, '1, "busy");
   endtask
 
