@@ -162,13 +162,20 @@ One layer is issued per cycle with all of its slots in parallel. The pipeline ha
    * - Stage
      - Work
    * - 1
-     - scheduler pick, slot lookup, 12-port posterior crossbar read, forward cyclic shift
+     - slot row from the issue register, 12-port posterior crossbar read, forward cyclic shift
    * - 2
      - check-state read, old messages, Q, magnitudes and signs, first levels of the minimum search
    * - 3
      - rest of the minimum search, sign product, normalization, new messages and deltas, check-state write
    * - 4
-     - inverse cyclic shift, steering to block-columns, saturating add into the posteriors
+     - inverse cyclic shift, steering to block-columns, saturating add into the posteriors, flip detection
+
+The scheduler picks a layer in the cycle before its issue and registers the layer's slot row (block-columns,
+shifts and valid bits) with it. The row then travels with the layer through the stage registers, so the
+write-back in stage 4 steers by the row that stage 1 read. The core copies the configuration of the job's bank
+when it takes the descriptor. The bank stays bound to the job until the decision unit takes its token, so the
+copy equals the bank for the whole job. The wrap amounts of the inverse shifts (z minus the shift of each slot) are
+formed one cycle ahead from the next stage 4 row and held in a register.
 
 A layer issued at cycle t reads the posteriors at t and writes them at the end of t + 3. A layer issued at t + 4 or
 later sees that write, and a layer issued earlier reads the older value. The check state of a layer is written at

@@ -51,7 +51,7 @@ module imb_core
   // decoding path, so parts of these are held but not read.
   /* verilator lint_off UNUSEDSIGNAL */
   job_desc_t                                      job_q;
-  bank_cfg_t                                      job_cfg;
+  bank_cfg_t                                      job_cfg_q;
   bank_cfg_t                                      desc_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
   lane_mask_t                                     job_lane_valid_q;
@@ -93,12 +93,11 @@ module imb_core
   logic                                           sched_core_first_s1;
   logic                                           sched_core_last_s1;
   logic                                           sched_core_sweep_s1;
+  row_slots_t                                     sched_core_row_s1;
 
   // stage 1
-  row_slots_t                                     row_s1;
   logic        [          SLOTS-1:0][  COL_W-1:0] core_post_read_col_s1;
   logic        [          SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s1;
-  logic        [          SLOTS-1:0]              slot_valid_s1;
   lane_mask_t                                     syndrome_s1;
   post_word_t  [          SLOTS-1:0]              post_core_read_word_s1;
 
@@ -108,7 +107,8 @@ module imb_core
   logic        [         ITER_W-1:0]              iter_s2_q;
   logic                                           last_s2_q;
   logic                                           sweep_s2_q;
-  logic        [          SLOTS-1:0]              slot_valid_s2_q;
+  row_slots_t                                     row_s2_q;
+  logic        [          SLOTS-1:0]              slot_valid_s2;
   lane_mask_t                                     syndrome_s2_q;
   post_word_t  [          SLOTS-1:0]              shift_cn_word_s2;
   logic                                           core_cn_valid_s2;
@@ -116,20 +116,21 @@ module imb_core
 
   // stage 3
   logic                                           valid_s3_q;
-  logic        [          ROW_W-1:0]              layer_s3_q;
   logic        [         ITER_W-1:0]              iter_s3_q;
   logic                                           last_s3_q;
   logic                                           sweep_s3_q;
+  row_slots_t                                     row_s3_q;
+  logic        [            Z_W-1:0]              z_next;
 
   // stage 4
   logic                                           valid_s4_q;
-  logic        [          ROW_W-1:0]              layer_s4_q;
   logic        [         ITER_W-1:0]              iter_s4_q;
   logic                                           last_s4_q;
   logic                                           sweep_s4_q;
-  row_slots_t                                     row_s4;
+  row_slots_t                                     row_s4_q;
   logic        [          SLOTS-1:0][  COL_W-1:0] core_post_wb_col_s4;
   logic        [          SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s4;
+  logic        [          SLOTS-1:0][    Z_W-1:0] core_wrap_amount_s4_q;
   logic        [          SLOTS-1:0]              core_post_wb_slot_valid_s4;
   logic                                           cn_core_valid_s4;
   delta_word_t [          SLOTS-1:0]              cn_core_delta_s4;
@@ -172,7 +173,6 @@ module imb_core
   logic        [       CYCLES_W-1:0]              remaining_q;
   logic        [REMAINING_SUM_W-1:0]              remaining_sum;
 
-  assign job_cfg = store_cfg_i[job_q.bank];
   assign job_expired = decision_core_expired_i[job_q.window];
   assign job_active = (state_q == CORE_INIT) || (state_q == CORE_DECODE) || (state_q == CORE_FINISH);
   assign job_abort = job_active && job_expired;
@@ -203,6 +203,16 @@ module imb_core
       job_mask_q <= '0;
     end else if (desc_accept) begin
       job_mask_q <= desc_mask;
+    end
+  end
+
+  // The bank is bound to the job until its token is taken, so its
+  // configuration is held here and the bank select stays off the pipeline.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_cfg_q <= '0;
+    end else if (desc_accept) begin
+      job_cfg_q <= desc_cfg;
     end
   end
 
@@ -275,7 +285,7 @@ module imb_core
 
   // prior requests
   assign init_req_valid = (state_q == CORE_INIT) && init_req_active_q;
-  assign init_req_last  = (NB_W'(init_req_col_q) + 1'b1 >= job_cfg.geometry.nb);
+  assign init_req_last  = (NB_W'(init_req_col_q) + 1'b1 >= job_cfg_q.geometry.nb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,8 +360,8 @@ module imb_core
     end else if (job_start) begin
       fill_active_q <= 1'b0;
     end else if (init_done) begin
-      fill_active_q <= (job_cfg.geometry.nb < NB_W'(NB_MAX));
-      fill_col_q <= COL_W'(job_cfg.geometry.nb);
+      fill_active_q <= (job_cfg_q.geometry.nb < NB_W'(NB_MAX));
+      fill_col_q <= COL_W'(job_cfg_q.geometry.nb);
     end else if (fill_write) begin
       fill_active_q <= (fill_col_q != COL_W'(NB_MAX - 1));
       fill_col_q <= fill_col_q + 1'b1;
@@ -373,25 +383,25 @@ module imb_core
       .core_sched_start_i   (core_sched_start),
       .core_sched_sweep_i   (core_sched_sweep),
       .core_sched_stop_i    (core_sched_stop),
-      .core_sched_mb_i      (job_cfg.geometry.mb),
-      .core_sched_cap_i     (job_cfg.iter_cap),
+      .core_sched_mb_i      (job_cfg_q.geometry.mb),
+      .core_sched_cap_i     (job_cfg_q.iter_cap),
       .core_sched_mask_i    (job_mask_q),
+      .core_sched_rows_i    (job_cfg_q.rows),
       .sched_core_valid_s1_o(sched_core_valid_s1),
       .sched_core_layer_s1_o(sched_core_layer_s1),
       .sched_core_iter_s1_o (sched_core_iter_s1),
       .sched_core_first_s1_o(sched_core_first_s1),
       .sched_core_last_s1_o (sched_core_last_s1),
-      .sched_core_sweep_s1_o(sched_core_sweep_s1)
+      .sched_core_sweep_s1_o(sched_core_sweep_s1),
+      .sched_core_row_s1_o  (sched_core_row_s1)
   );
 
-  // stage 1 slot lookup
-  assign row_s1 = job_cfg.rows[sched_core_layer_s1];
+  // stage 1, slot row from the issue register
   assign syndrome_s1 = ingest_core_syndrome_i[job_q.window][sched_core_layer_s1];
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_s1
-    assign core_post_read_col_s1[slot] = row_s1[slot].col;
-    assign core_shift_amount_s1[slot] = row_s1[slot].shift;
-    assign slot_valid_s1[slot] = row_s1[slot].valid;
+    assign core_post_read_col_s1[slot] = sched_core_row_s1[slot].col;
+    assign core_shift_amount_s1[slot]  = sched_core_row_s1[slot].shift;
   end
 
   // stage 2 tags
@@ -409,16 +419,20 @@ module imb_core
       iter_s2_q <= '0;
       last_s2_q <= 1'b0;
       sweep_s2_q <= 1'b0;
-      slot_valid_s2_q <= '0;
+      row_s2_q <= '0;
       syndrome_s2_q <= '0;
     end else if (sched_core_valid_s1) begin
       layer_s2_q <= sched_core_layer_s1;
       iter_s2_q <= sched_core_iter_s1;
       last_s2_q <= sched_core_last_s1;
       sweep_s2_q <= sched_core_sweep_s1;
-      slot_valid_s2_q <= slot_valid_s1;
+      row_s2_q <= sched_core_row_s1;
       syndrome_s2_q <= syndrome_s1;
     end
+  end
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_s2
+    assign slot_valid_s2[slot] = row_s2_q[slot].valid;
   end
 
   // The check-only sweep reads and checks but never enters the check nodes.
@@ -436,15 +450,15 @@ module imb_core
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      layer_s3_q <= '0;
       iter_s3_q  <= '0;
       last_s3_q  <= 1'b0;
       sweep_s3_q <= 1'b0;
+      row_s3_q   <= '0;
     end else if (valid_s2_q) begin
-      layer_s3_q <= layer_s2_q;
       iter_s3_q  <= iter_s2_q;
       last_s3_q  <= last_s2_q;
       sweep_s3_q <= sweep_s2_q;
+      row_s3_q   <= row_s2_q;
     end
   end
 
@@ -459,27 +473,41 @@ module imb_core
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      layer_s4_q <= '0;
       iter_s4_q  <= '0;
       last_s4_q  <= 1'b0;
       sweep_s4_q <= 1'b0;
+      row_s4_q   <= '0;
     end else if (valid_s3_q) begin
-      layer_s4_q <= layer_s3_q;
       iter_s4_q  <= iter_s3_q;
       last_s4_q  <= last_s3_q;
       sweep_s4_q <= sweep_s3_q;
+      row_s4_q   <= row_s3_q;
     end
   end
 
   assign pipe_busy = sched_core_valid_s1 || valid_s2_q || valid_s3_q || valid_s4_q;
 
   // stage 4 write-back steering
-  assign row_s4 = job_cfg.rows[layer_s4_q];
-
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_s4
-    assign core_post_wb_col_s4[slot] = row_s4[slot].col;
-    assign core_shift_amount_s4[slot] = row_s4[slot].shift;
-    assign core_post_wb_slot_valid_s4[slot] = row_s4[slot].valid;
+    assign core_post_wb_col_s4[slot] = row_s4_q[slot].col;
+    assign core_shift_amount_s4[slot] = row_s4_q[slot].shift;
+    assign core_post_wb_slot_valid_s4[slot] = row_s4_q[slot].valid;
+  end
+
+  // The inverse shifts need z - shift for the row in stage 4. It is formed a
+  // cycle early from the next z and the next stage 4 row, so it equals z - shift
+  // in every cycle and the subtraction stays off the write-back path.
+  assign z_next = desc_accept ? desc_cfg.geometry.z : job_cfg_q.geometry.z;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_wrap_amount_s4_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        core_wrap_amount_s4_q[slot] <= z_next
+            - Z_W'(valid_s3_q ? row_s3_q[slot].shift : row_s4_q[slot].shift);
+      end
+    end
   end
 
   // The verdict on iteration k is visible one cycle after its last write-back,
@@ -505,27 +533,30 @@ module imb_core
       .post_conf_word_o         (core_conf_post_word_o)
   );
 
-  imb_shifter_net u_shifter_net (
+  imb_shifter_net #(
+      .WRAP_GIVEN(1'b1)
+  ) u_shifter_net (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .z_i           (job_cfg.geometry.z),
+      .z_i           (job_cfg_q.geometry.z),
       .fwd_valid_s1_i(sched_core_valid_s1),
       .fwd_word_s1_i (post_core_read_word_s1),
       .fwd_shift_s1_i(core_shift_amount_s1),
       .fwd_word_s2_o (shift_cn_word_s2),
       .inv_delta_s4_i(cn_core_delta_s4),
       .inv_shift_s4_i(core_shift_amount_s4),
+      .inv_wrap_s4_i (core_wrap_amount_s4_q),
       .inv_delta_s4_o(shift_post_delta_s4)
   );
 
   imb_cn_array u_cn_array (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_ni),
-      .norm_i                 (job_cfg.norm),
+      .norm_i                 (job_cfg_q.norm),
       .core_cn_clear_i        (core_cn_clear),
       .core_cn_valid_s2_i     (core_cn_valid_s2),
       .core_cn_layer_s2_i     (layer_s2_q),
-      .core_cn_slot_valid_s2_i(slot_valid_s2_q),
+      .core_cn_slot_valid_s2_i(slot_valid_s2),
       .core_cn_lane_valid_s2_i(job_lane_valid_q),
       .core_cn_syndrome_s2_i  (syndrome_s2_q),
       .shift_cn_word_s2_i     (shift_cn_word_s2),
@@ -542,7 +573,7 @@ module imb_core
       .core_conv_parity_s1_i    (sched_core_iter_s1[0]),
       .core_conv_valid_s2_i     (valid_s2_q),
       .core_conv_parity_s2_i    (iter_s2_q[0]),
-      .core_conv_slot_valid_s2_i(slot_valid_s2_q),
+      .core_conv_slot_valid_s2_i(slot_valid_s2),
       .core_conv_lane_valid_s2_i(job_lane_valid_q),
       .core_conv_syndrome_s2_i  (syndrome_s2_q),
       .shift_conv_word_s2_i     (shift_cn_word_s2),
@@ -560,7 +591,7 @@ module imb_core
   // verdicts
   assign verdict_stop = (state_q == CORE_DECODE) && conv_core_verdict_valid && !conv_core_sweep && conv_core_converged;
   assign verdict_cap = (state_q == CORE_DECODE) && conv_core_verdict_valid && !conv_core_sweep
-                       && !conv_core_converged && (conv_core_iter >= job_cfg.iter_cap);
+                       && !conv_core_converged && (conv_core_iter >= job_cfg_q.iter_cap);
   assign verdict_sweep = (state_q == CORE_FINISH) && conv_core_verdict_valid && conv_core_sweep;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -602,9 +633,9 @@ module imb_core
       conf_start_q.valid <= conf_start;
       if (conf_start) begin
         conf_start_q.bank <= job_q.bank;
-        conf_start_q.nb <= job_cfg.geometry.nb;
-        conf_start_q.z <= job_cfg.geometry.z;
-        conf_start_q.logicals <= job_cfg.logicals;
+        conf_start_q.nb <= job_cfg_q.geometry.nb;
+        conf_start_q.z <= job_cfg_q.geometry.z;
+        conf_start_q.logicals <= job_cfg_q.logicals;
       end
     end
   end

@@ -5,27 +5,27 @@ module imb_scheduler
     input logic rst_ni,
 
     // job control
-    input logic                          core_sched_start_i,
-    input logic                          core_sched_sweep_i,
-    input logic                          core_sched_stop_i,
-    input logic [  MB_W-1:0]             core_sched_mb_i,
-    input logic [ITER_W-1:0]             core_sched_cap_i,
-    input logic [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
+    input logic                                core_sched_start_i,
+    input logic                                core_sched_sweep_i,
+    input logic                                core_sched_stop_i,
+    input logic       [  MB_W-1:0]             core_sched_mb_i,
+    input logic       [ITER_W-1:0]             core_sched_cap_i,
+    input logic       [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
+    input row_slots_t [MB_MAX-1:0]             core_sched_rows_i,
 
     // issue, stage 1
-    output logic              sched_core_valid_s1_o,
-    output logic [ ROW_W-1:0] sched_core_layer_s1_o,
-    output logic [ITER_W-1:0] sched_core_iter_s1_o,
-    output logic              sched_core_first_s1_o,
-    output logic              sched_core_last_s1_o,
-    output logic              sched_core_sweep_s1_o
+    output logic                    sched_core_valid_s1_o,
+    output logic       [ ROW_W-1:0] sched_core_layer_s1_o,
+    output logic       [ITER_W-1:0] sched_core_iter_s1_o,
+    output logic                    sched_core_first_s1_o,
+    output logic                    sched_core_last_s1_o,
+    output logic                    sched_core_sweep_s1_o,
+    output row_slots_t              sched_core_row_s1_o
 );
 
   // The pick is made one cycle ahead and registered, so the history seen by the
   // pick holds the registered issue itself plus the D-2 issues before it.
   localparam int unsigned HISTORY = PIPE_DEPTH - 1;
-  localparam int unsigned LEVELS = (MB_MAX > 1) ? $clog2(MB_MAX) : 0;
-  localparam int unsigned LEAVES = 1 << LEVELS;
   localparam int unsigned SCORE_W = $clog2(NB_MAX + 1);
 
   typedef enum logic [1:0] {
@@ -35,12 +35,6 @@ module imb_scheduler
     SCHED_SWEEP
   } sched_state_e;
 
-  typedef struct packed {
-    logic               valid;
-    logic [SCORE_W-1:0] score;
-    logic [ROW_W-1:0]   layer;
-  } candidate_t;
-
   function automatic logic [SCORE_W-1:0] popcount(input logic [NB_MAX-1:0] bits);
     logic [SCORE_W-1:0] count;
     count = '0;
@@ -48,10 +42,6 @@ module imb_scheduler
       count = count + SCORE_W'(bits[i]);
     end
     return count;
-  endfunction
-
-  function automatic candidate_t better(input candidate_t low, input candidate_t high);
-    return (low.valid && (!high.valid || low.score <= high.score)) ? low : high;
   endfunction
 
   sched_state_e                            state_q;
@@ -64,6 +54,7 @@ module imb_scheduler
   logic                                    issue_first_q;
   logic                                    issue_last_q;
   logic                                    issue_sweep_q;
+  row_slots_t                              issue_row_q;
 
   logic                                    picking;
   logic         [ MB_MAX-1:0]              row_active;
@@ -71,11 +62,12 @@ module imb_scheduler
   logic         [ NB_MAX-1:0]              recent_mask;
   logic         [ MB_MAX-1:0]              eligible;
   logic         [ MB_MAX-1:0][SCORE_W-1:0] score;
-  // the winning score is only compared inside the tree
-  /* verilator lint_off UNUSEDSIGNAL */
-  candidate_t                              pick;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [ MB_MAX-1:0]              pick_onehot;
+  logic                                    pick_valid;
+  logic         [  ROW_W-1:0]              pick_layer;
+  logic         [ NB_MAX-1:0]              pick_mask;
+  row_slots_t                              pick_row;
+  logic         [ MB_MAX-1:0]              row_left;
   logic                                    pick_last;
 
   assign picking = ((state_q == SCHED_RUN) || (state_q == SCHED_SWEEP)) && !core_sched_stop_i;
@@ -106,34 +98,41 @@ module imb_scheduler
   end
 
   // least overlap, lowest index on a tie
-  for (genvar level = 0; level <= LEVELS; level++) begin : g_level
-    candidate_t [(LEAVES>>level)-1:0] node;
-
-    if (level == 0) begin : g_leaf
-      for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_node
-        if (leaf < MB_MAX) begin : g_used
-          assign node[leaf] = '{valid: eligible[leaf], score: score[leaf], layer: ROW_W'(leaf)};
-        end else begin : g_pad
-          assign node[leaf] = '0;
+  // Every pair of layers is compared at once, so the pick is one level of
+  // compares and an AND, not a tree of selections.
+  always_comb begin
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      pick_onehot[r] = eligible[r];
+      for (int unsigned other = 0; other < MB_MAX; other++) begin
+        if (other < r) begin
+          pick_onehot[r] = pick_onehot[r] && (!eligible[other] || (score[r] < score[other]));
+        end else if (other > r) begin
+          pick_onehot[r] = pick_onehot[r] && (!eligible[other] || (score[r] <= score[other]));
         end
       end
-    end else begin : g_merge
-      for (genvar n = 0; n < (LEAVES >> level); n++) begin : g_node
-        assign node[n] = better(g_level[level-1].node[2*n], g_level[level-1].node[2*n+1]);
+    end
+  end
+
+  assign pick_valid = |eligible;
+
+  // one-hot and-or reads of the picked layer
+  always_comb begin
+    pick_layer = '0;
+    pick_mask  = '0;
+    pick_row   = '0;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      if (pick_onehot[r]) begin
+        pick_layer = pick_layer | ROW_W'(r);
+        pick_mask  = pick_mask | core_sched_mask_i[r];
+        pick_row   = pick_row | core_sched_rows_i[r];
       end
     end
   end
 
-  assign pick = g_level[LEVELS].node[0];
-
-  always_comb begin
-    pick_onehot = '0;
-    for (int unsigned r = 0; r < MB_MAX; r++) begin
-      pick_onehot[r] = pick.valid && (pick.layer == ROW_W'(r));
-    end
-  end
-
-  assign pick_last = (((issued_q | pick_onehot) & row_active) == row_active);
+  // A pick is always an active layer not yet issued, so it is the last one
+  // exactly when it is the only such layer left.
+  assign row_left  = row_active & ~issued_q;
+  assign pick_last = (row_left != '0) && ((row_left & (row_left - 1'b1)) == '0);
 
   // iteration state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -152,7 +151,7 @@ module imb_scheduler
         state_q  <= SCHED_SWEEP;
         iter_q   <= iter_q + 1'b1;
         issued_q <= '0;
-      end else if (pick.valid && pick_last) begin
+      end else if (pick_valid && pick_last) begin
         issued_q <= '0;
         if (state_q == SCHED_SWEEP) begin
           state_q <= SCHED_IDLE;
@@ -161,7 +160,7 @@ module imb_scheduler
         end else begin
           iter_q <= iter_q + 1'b1;
         end
-      end else if (pick.valid) begin
+      end else if (pick_valid) begin
         issued_q <= issued_q | pick_onehot;
       end
     end
@@ -174,7 +173,7 @@ module imb_scheduler
     end else if (core_sched_start_i) begin
       history_valid_q <= '0;
     end else begin
-      history_valid_q <= HISTORY'({history_valid_q, pick.valid});
+      history_valid_q <= HISTORY'({history_valid_q, pick_valid});
     end
   end
 
@@ -183,8 +182,8 @@ module imb_scheduler
       history_layer_q <= '0;
       history_mask_q  <= '0;
     end else begin
-      history_layer_q <= (HISTORY * ROW_W)'({history_layer_q, pick.layer});
-      history_mask_q  <= (HISTORY * NB_MAX)'({history_mask_q, core_sched_mask_i[pick.layer]});
+      history_layer_q <= (HISTORY * ROW_W)'({history_layer_q, pick_layer});
+      history_mask_q  <= (HISTORY * NB_MAX)'({history_mask_q, pick_mask});
     end
   end
 
@@ -194,11 +193,20 @@ module imb_scheduler
       issue_first_q <= 1'b0;
       issue_last_q  <= 1'b0;
       issue_sweep_q <= 1'b0;
-    end else if (pick.valid) begin
+    end else if (pick_valid) begin
       issue_iter_q  <= iter_q;
       issue_first_q <= (issued_q == '0);
       issue_last_q  <= pick_last;
       issue_sweep_q <= (state_q == SCHED_SWEEP);
+    end
+  end
+
+  // slot row of the picked layer, so stage 1 starts from a register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_row_q <= '0;
+    end else if (pick_valid) begin
+      issue_row_q <= pick_row;
     end
   end
 
@@ -208,5 +216,6 @@ module imb_scheduler
   assign sched_core_first_s1_o = issue_first_q;
   assign sched_core_last_s1_o  = issue_last_q;
   assign sched_core_sweep_s1_o = issue_sweep_q;
+  assign sched_core_row_s1_o   = issue_row_q;
 
 endmodule

@@ -1,12 +1,17 @@
 module imb_shifter
   import imb_pkg::*;
 #(
-    parameter int unsigned LANE_BITS = POST_W,
-    parameter bit          INVERSE   = 1'b0
+    parameter int unsigned LANE_BITS  = POST_W,
+    parameter bit          INVERSE    = 1'b0,
+    parameter bit          WRAP_GIVEN = 1'b0
 ) (
     input  logic [  Z_MAX-1:0][LANE_BITS-1:0] data_i,
     input  logic [SHIFT_W-1:0]                shift_i,
     input  logic [    Z_W-1:0]                z_i,
+    // z - shift from a register of the previous stage, read under WRAP_GIVEN
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [    Z_W-1:0]                wrap_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [  Z_MAX-1:0][LANE_BITS-1:0] data_o
 );
 
@@ -25,7 +30,11 @@ module imb_shifter
   logic   [Z_MAX-1:0] lane_active;
   logic   [Z_MAX-1:0] lane_takes_down;
 
-  assign wrap_amount = z_i - Z_W'(shift_i);
+  if (WRAP_GIVEN) begin : g_wrap_given
+    assign wrap_amount = wrap_i;
+  end else begin : g_wrap_local
+    assign wrap_amount = z_i - Z_W'(shift_i);
+  end
 
   // shift amounts per direction
   if (INVERSE) begin : g_inverse_amount

@@ -1,6 +1,9 @@
 module imb_shifter_net
   import imb_pkg::*;
-(
+#(
+    // the inverse wrap amounts z - shift come from the caller's stage 4 register
+    parameter bit WRAP_GIVEN = 1'b0
+) (
     input logic           clk_i,
     // reset feeds only the bound checker, the stage 2 words are data flops
     /* verilator lint_off UNUSEDSIGNAL */
@@ -17,6 +20,9 @@ module imb_shifter_net
     // inverse: deltas back to column lanes, combinational in stage 4
     input  delta_word_t [SLOTS-1:0]              inv_delta_s4_i,
     input  logic        [SLOTS-1:0][SHIFT_W-1:0] inv_shift_s4_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic        [SLOTS-1:0][    Z_W-1:0] inv_wrap_s4_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output delta_word_t [SLOTS-1:0]              inv_delta_s4_o
 );
 
@@ -31,16 +37,19 @@ module imb_shifter_net
         .data_i (fwd_word_s1_i[slot]),
         .shift_i(fwd_shift_s1_i[slot]),
         .z_i    (z_i),
+        .wrap_i ('0),
         .data_o (fwd_word_s1[slot])
     );
 
     imb_shifter #(
-        .LANE_BITS(DELTA_W),
-        .INVERSE  (1'b1)
+        .LANE_BITS (DELTA_W),
+        .INVERSE   (1'b1),
+        .WRAP_GIVEN(WRAP_GIVEN)
     ) u_inv_shifter (
         .data_i (inv_delta_s4_i[slot]),
         .shift_i(inv_shift_s4_i[slot]),
         .z_i    (z_i),
+        .wrap_i (inv_wrap_s4_i[slot]),
         .data_o (inv_delta_s4_o[slot])
     );
   end
