@@ -204,10 +204,11 @@ has converged when every check of every layer of k was satisfied and no write-ba
 issue of k to the last write-back of k changed a hard decision. The hard decision was then constant during the whole
 iteration, so it reproduces the syndrome exactly.
 
-The verdict on iteration k is formed in the cycle of its last write-back and registered. From the next cycle every
-write-back of iteration k + 1 is suppressed when k converged, so the stored posteriors are exactly those at the end
-of k. With D = 4 the first speculative write-back comes exactly one cycle after the verdict. The iteration count
-reported is k.
+The verdict on iteration k is formed in the cycle of its last write-back and registered. The flip flag of each
+write-back is registered before it is used, so the flip of the last write-back joins the registered verdict at the
+output of the convergence unit in the next cycle. From the next cycle every write-back of iteration k + 1 is
+suppressed when k converged, so the stored posteriors are exactly those at the end of k. With D = 4 the first
+speculative write-back comes exactly one cycle after the verdict. The iteration count reported is k.
 
 When the iteration cap ends without convergence, the core issues every layer once more as a check-only sweep, with
 all write-backs suppressed and its first issue after the last write-back of the cap. When every check of the sweep is

@@ -41,10 +41,14 @@ module imb_convergence
   lane_mask_t              parity_s2;
   logic                    unsat_s2;
   logic                    parity_s4;
-  logic                    verdict_converged;
+  logic                    flip_prev_q;
+  logic                    verdict_clean;
 
   logic                    verdict_valid_q;
-  logic                    verdict_converged_q;
+  logic                    verdict_fresh_q;
+  logic                    verdict_clean_q;
+  logic                    verdict_converged;
+  logic                    converged_held_q;
   logic                    verdict_sweep_q;
   logic       [ITER_W-1:0] verdict_iter_q;
 
@@ -63,6 +67,18 @@ module imb_convergence
 
   assign unsat_s2 = core_conv_valid_s2_i && |(parity_s2 & core_conv_lane_valid_s2_i);
 
+  // The flip of a write-back is registered before any use, so the flip
+  // detection of stage 4 ends at a flop. It reaches the accumulators one
+  // cycle late, and the flip of the last write-back enters the verdict at the
+  // verdict output.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flip_prev_q <= 1'b0;
+    end else begin
+      flip_prev_q <= post_conv_flip_s4_i && !core_conv_clear_i;
+    end
+  end
+
   // accumulators
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,17 +91,17 @@ module imb_convergence
       for (int unsigned p = 0; p < OPEN; p++) begin
         if (core_conv_valid_s1_i && core_conv_first_s1_i && (core_conv_parity_s1_i == 1'(p))) begin
           unsat_q[p] <= 1'b0;
-          flip_q[p]  <= post_conv_flip_s4_i;
+          flip_q[p]  <= 1'b0;
         end else begin
           unsat_q[p] <= unsat_q[p] | (unsat_s2 && (core_conv_parity_s2_i == 1'(p)));
-          flip_q[p]  <= flip_q[p] | post_conv_flip_s4_i;
+          flip_q[p]  <= flip_q[p] | flip_prev_q;
         end
       end
     end
   end
 
-  // verdict
-  assign verdict_converged = !unsat_q[parity_s4] && !flip_q[parity_s4] && !post_conv_flip_s4_i;
+  // verdict, all but the flip of the last write-back
+  assign verdict_clean = !unsat_q[parity_s4] && !flip_q[parity_s4] && !flip_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,18 +113,37 @@ module imb_convergence
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      verdict_converged_q <= 1'b0;
-      verdict_sweep_q <= 1'b0;
-      verdict_iter_q <= '0;
-    end else if (core_conv_valid_s4_i && core_conv_last_s4_i) begin
-      verdict_converged_q <= verdict_converged;
-      verdict_sweep_q <= core_conv_sweep_s4_i;
-      verdict_iter_q <= core_conv_iter_s4_i;
+      verdict_fresh_q <= 1'b0;
+    end else begin
+      verdict_fresh_q <= core_conv_valid_s4_i && core_conv_last_s4_i;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verdict_clean_q <= 1'b0;
+      verdict_sweep_q <= 1'b0;
+      verdict_iter_q  <= '0;
+    end else if (core_conv_valid_s4_i && core_conv_last_s4_i) begin
+      verdict_clean_q <= verdict_clean;
+      verdict_sweep_q <= core_conv_sweep_s4_i;
+      verdict_iter_q  <= core_conv_iter_s4_i;
+    end
+  end
+
+  // held until the next verdict
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      converged_held_q <= 1'b0;
+    end else if (verdict_fresh_q) begin
+      converged_held_q <= verdict_converged;
+    end
+  end
+
+  assign verdict_converged = verdict_fresh_q ? (verdict_clean_q && !flip_prev_q) : converged_held_q;
+
   assign conv_core_verdict_valid_o = verdict_valid_q;
-  assign conv_core_converged_o = verdict_converged_q;
+  assign conv_core_converged_o = verdict_converged;
   assign conv_core_sweep_o = verdict_sweep_q;
   assign conv_core_iter_o = verdict_iter_q;
 
