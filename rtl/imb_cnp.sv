@@ -120,12 +120,18 @@ module imb_cnp
     return sign ? -value : value;
   endfunction
 
+  // The product is written as one row per bit of the factor. A multiplier
+  // would recode the factor once for all 64 lanes, which puts the recoding and
+  // two more fan-out trees behind the factor register.
   function automatic logic [MAG_W-1:0] normalize(logic [QMAG_W-1:0] magnitude,
                                                  logic [NORM_W-1:0] alpha);
     logic [PRODUCT_W-1:0] product;
     logic [ SCALED_W-1:0] scaled;
-    product = PRODUCT_W'(magnitude) * PRODUCT_W'(alpha);
-    scaled  = SCALED_W'(product >> NORM_FRAC_W);
+    product = '0;
+    for (int factor_bit = 0; factor_bit < NORM_W; factor_bit++) begin
+      product = product + ((PRODUCT_W'(magnitude) << factor_bit) & {PRODUCT_W{alpha[factor_bit]}});
+    end
+    scaled = SCALED_W'(product >> NORM_FRAC_W);
     return (scaled > SCALED_W'(MAG_MAX)) ? MAG_W'(MAG_MAX) : scaled[MAG_W-1:0];
   endfunction
 
