@@ -33,7 +33,12 @@ module imb_stats
   counter_t        [        HIST_BINS-1:0] live_hist_q;
   logic            [    STAT_COUNTERS-1:0] count_increment;
   logic            [        HIST_BINS-1:0] hist_increment;
+  logic            [        HIST_BINS-1:0] hist_hit;
   logic            [$clog2(HIST_BINS)-1:0] event_bin;
+  counter_t        [    STAT_COUNTERS-1:0] count_next;
+  logic            [    STAT_COUNTERS-1:0] count_full;
+  counter_t        [        HIST_BINS-1:0] hist_next;
+  logic            [        HIST_BINS-1:0] hist_full;
   stats_snapshot_t                         snapshot_q;
 
   // increments of this cycle
@@ -53,10 +58,23 @@ module imb_stats
 
   assign event_bin = decision_stats_event_i.beat.confidence[CONF_W-1:HIST_SHIFT];
 
+  // The bin comes from the beat at the head of the output queue, which is
+  // known before the handshake, so the handshake only enables the counter.
   always_comb begin
-    hist_increment = '0;
-    hist_increment[event_bin] = decision_stats_event_i.valid
-                                && decision_stats_event_i.hist_eligible;
+    hist_hit = '0;
+    hist_hit[event_bin] = decision_stats_event_i.hist_eligible;
+  end
+
+  assign hist_increment = hist_hit & {HIST_BINS{decision_stats_event_i.valid}};
+
+  // Next values with their carry out, which also flags saturation. The carry
+  // has a reader, so the handshake cannot be folded into the carry chain.
+  for (genvar index = 0; index < STAT_COUNTERS; index++) begin : g_count_next
+    assign {count_full[index], count_next[index]} = {1'b0, live_count_q[index]} + 1'b1;
+  end
+
+  for (genvar bin = 0; bin < HIST_BINS; bin++) begin : g_hist_next
+    assign {hist_full[bin], hist_next[bin]} = {1'b0, live_hist_q[bin]} + 1'b1;
   end
 
   // live counters, saturating; a clear drops the increment of its own cycle
@@ -66,8 +84,8 @@ module imb_stats
         live_count_q[index] <= '0;
       end else if (regfile_stats_clear_i) begin
         live_count_q[index] <= '0;
-      end else if (count_increment[index] && (live_count_q[index] != '1)) begin
-        live_count_q[index] <= live_count_q[index] + 1'b1;
+      end else if (count_increment[index] && !count_full[index]) begin
+        live_count_q[index] <= count_next[index];
       end
     end
   end
@@ -78,8 +96,8 @@ module imb_stats
         live_hist_q[bin] <= '0;
       end else if (regfile_stats_clear_i) begin
         live_hist_q[bin] <= '0;
-      end else if (hist_increment[bin] && (live_hist_q[bin] != '1)) begin
-        live_hist_q[bin] <= live_hist_q[bin] + 1'b1;
+      end else if (hist_increment[bin] && !hist_full[bin]) begin
+        live_hist_q[bin] <= hist_next[bin];
       end
     end
   end
