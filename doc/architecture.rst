@@ -174,8 +174,9 @@ The scheduler picks a layer in the cycle before its issue and registers the laye
 shifts and valid bits) with it. The row then travels with the layer through the stage registers, so the
 write-back in stage 4 steers by the row that stage 1 read. The core copies the configuration of the job's bank
 when it takes the descriptor. The bank stays bound to the job until the decision unit takes its token, so the
-copy equals the bank for the whole job. The wrap amounts of the inverse shifts (z minus the shift of each slot) are
-formed one cycle ahead from the next stage 4 row and held in a register.
+copy equals the bank for the whole job. The inverse shifts take their wrap amounts (z minus the shift of each slot)
+from a register that is loaded one cycle ahead from the next stage 4 row, and their mask of the lanes below z from a
+register that is loaded with the job.
 
 A layer issued at cycle t reads the posteriors at t and writes them at the end of t + 3. A layer issued at t + 4 or
 later sees that write, and a layer issued earlier reads the older value. The check state of a layer is written at

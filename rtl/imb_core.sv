@@ -534,19 +534,20 @@ module imb_core
   );
 
   imb_shifter_net #(
-      .WRAP_GIVEN(1'b1)
+      .CONTROLS_GIVEN(1'b1)
   ) u_shifter_net (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .z_i           (job_cfg_q.geometry.z),
-      .fwd_valid_s1_i(sched_core_valid_s1),
-      .fwd_word_s1_i (post_core_read_word_s1),
-      .fwd_shift_s1_i(core_shift_amount_s1),
-      .fwd_word_s2_o (shift_cn_word_s2),
-      .inv_delta_s4_i(cn_core_delta_s4),
-      .inv_shift_s4_i(core_shift_amount_s4),
-      .inv_wrap_s4_i (core_wrap_amount_s4_q),
-      .inv_delta_s4_o(shift_post_delta_s4)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .z_i             (job_cfg_q.geometry.z),
+      .fwd_valid_s1_i  (sched_core_valid_s1),
+      .fwd_word_s1_i   (post_core_read_word_s1),
+      .fwd_shift_s1_i  (core_shift_amount_s1),
+      .fwd_word_s2_o   (shift_cn_word_s2),
+      .inv_delta_s4_i  (cn_core_delta_s4),
+      .inv_shift_s4_i  (core_shift_amount_s4),
+      .inv_wrap_s4_i   (core_wrap_amount_s4_q),
+      .inv_lane_valid_i(job_lane_valid_q),
+      .inv_delta_s4_o  (shift_post_delta_s4)
   );
 
   imb_cn_array u_cn_array (

@@ -1,16 +1,18 @@
 module imb_shifter
   import imb_pkg::*;
 #(
-    parameter int unsigned LANE_BITS  = POST_W,
-    parameter bit          INVERSE    = 1'b0,
-    parameter bit          WRAP_GIVEN = 1'b0
+    parameter int unsigned LANE_BITS      = POST_W,
+    parameter bit          INVERSE        = 1'b0,
+    parameter bit          CONTROLS_GIVEN = 1'b0
 ) (
     input  logic [  Z_MAX-1:0][LANE_BITS-1:0] data_i,
     input  logic [SHIFT_W-1:0]                shift_i,
-    input  logic [    Z_W-1:0]                z_i,
-    // z - shift from a register of the previous stage, read under WRAP_GIVEN
+    // Under CONTROLS_GIVEN, z - shift and the lanes below z come from
+    // registers of the caller and z itself is not read.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [    Z_W-1:0]                z_i,
     input  logic [    Z_W-1:0]                wrap_i,
+    input  logic [  Z_MAX-1:0]                lane_valid_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [  Z_MAX-1:0][LANE_BITS-1:0] data_o
 );
@@ -30,7 +32,7 @@ module imb_shifter
   logic   [Z_MAX-1:0] lane_active;
   logic   [Z_MAX-1:0] lane_takes_down;
 
-  if (WRAP_GIVEN) begin : g_wrap_given
+  if (CONTROLS_GIVEN) begin : g_wrap_given
     assign wrap_amount = wrap_i;
   end else begin : g_wrap_local
     assign wrap_amount = z_i - Z_W'(shift_i);
@@ -70,7 +72,11 @@ module imb_shifter
 
   // per-lane select
   for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane
-    assign lane_active[lane] = Z_W'(lane) < z_i;
+    if (CONTROLS_GIVEN) begin : g_active_given
+      assign lane_active[lane] = lane_valid_i[lane];
+    end else begin : g_active_local
+      assign lane_active[lane] = Z_W'(lane) < z_i;
+    end
 
     if (INVERSE) begin : g_inverse_select
       assign lane_takes_down[lane] = Z_W'(lane) < Z_W'(shift_i);

@@ -1,8 +1,8 @@
 module imb_shifter_net
   import imb_pkg::*;
 #(
-    // the inverse wrap amounts z - shift come from the caller's stage 4 register
-    parameter bit WRAP_GIVEN = 1'b0
+    // the inverse shifts take z - shift and the lanes below z from the caller's registers
+    parameter bit CONTROLS_GIVEN = 1'b0
 ) (
     input logic           clk_i,
     // reset feeds only the bound checker, the stage 2 words are data flops
@@ -22,6 +22,7 @@ module imb_shifter_net
     input  logic        [SLOTS-1:0][SHIFT_W-1:0] inv_shift_s4_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [SLOTS-1:0][    Z_W-1:0] inv_wrap_s4_i,
+    input  lane_mask_t                           inv_lane_valid_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output delta_word_t [SLOTS-1:0]              inv_delta_s4_o
 );
@@ -34,23 +35,25 @@ module imb_shifter_net
         .LANE_BITS(POST_W),
         .INVERSE  (1'b0)
     ) u_fwd_shifter (
-        .data_i (fwd_word_s1_i[slot]),
-        .shift_i(fwd_shift_s1_i[slot]),
-        .z_i    (z_i),
-        .wrap_i ('0),
-        .data_o (fwd_word_s1[slot])
+        .data_i      (fwd_word_s1_i[slot]),
+        .shift_i     (fwd_shift_s1_i[slot]),
+        .z_i         (z_i),
+        .wrap_i      ('0),
+        .lane_valid_i('0),
+        .data_o      (fwd_word_s1[slot])
     );
 
     imb_shifter #(
         .LANE_BITS (DELTA_W),
         .INVERSE   (1'b1),
-        .WRAP_GIVEN(WRAP_GIVEN)
+        .CONTROLS_GIVEN(CONTROLS_GIVEN)
     ) u_inv_shifter (
-        .data_i (inv_delta_s4_i[slot]),
-        .shift_i(inv_shift_s4_i[slot]),
-        .z_i    (z_i),
-        .wrap_i (inv_wrap_s4_i[slot]),
-        .data_o (inv_delta_s4_o[slot])
+        .data_i      (inv_delta_s4_i[slot]),
+        .shift_i     (inv_shift_s4_i[slot]),
+        .z_i         (z_i),
+        .wrap_i      (inv_wrap_s4_i[slot]),
+        .lane_valid_i(inv_lane_valid_i),
+        .data_o      (inv_delta_s4_o[slot])
     );
   end
 
