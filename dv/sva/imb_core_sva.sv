@@ -39,7 +39,13 @@ module imb_core_sva
   input logic              conv_core_sweep,
   input logic [ITER_W-1:0] conv_core_iter,
   input logic              conf_start,
-  input logic              conf_busy_q
+  input logic              conf_busy_q,
+
+  // held configuration and the write-back flip
+  /* verilator lint_off UNUSEDSIGNAL */
+  input bank_cfg_t         job_cfg_q,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic              post_core_wb_flip_s4
 );
 
   localparam int unsigned AGE_W = $clog2(PIPE_DEPTH + 1);
@@ -217,6 +223,16 @@ module imb_core_sva
 
   a_timeout_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) decoding && job_aborted_q |-> (abort_age_q < ABORT_LIMIT));
+
+  // the held configuration equals the bound bank while the job is decoded
+  a_job_cfg_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decoding |-> (job_cfg_q == store_cfg_i[job_q.bank]));
+
+  // no write-back flips a lane in the cycle a job is taken, so the registered flip of the
+  // convergence unit loses nothing at its clear
+  a_no_flip_at_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_accept |-> !post_core_wb_flip_s4);
 
   // a layer is never issued within D cycles of its own previous issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
