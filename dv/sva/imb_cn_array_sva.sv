@@ -146,9 +146,11 @@ module imb_cn_array_sva
   c_back_to_back :
   cover property (@(posedge clk_i) disable iff (!rst_ni) core_cn_valid_s2_i && cn_valid_s3_q);
 
-  c_clear_in_flight :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    core_cn_clear_i && (core_cn_valid_s2_i || cn_valid_s3_q));
+  // The core starts a job only after the previous one has drained, so a clear never
+  // meets a layer in flight; this replaces a cover that no test could reach.
+  a_clear_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_cn_clear_i |-> !(core_cn_valid_s2_i || cn_valid_s3_q));
 
   c_full_scale_delta :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
