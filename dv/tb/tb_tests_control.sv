@@ -54,7 +54,7 @@ module tb_tests_control
         begin
           tb_lib::cycles(rand_range(20, 700));
           reset_seen = 1'b1;
-          tb_top.apply_reset(rand_range(2, 5), rand_range(1, 9));
+          tb_top.apply_reset(rand_range(2, 5), rand_range(1, 8));
           tb_stream::present(first.data[0], first.user[0], first.last[0]);
           tb_apb::read(REG_ID, value, error);
           if (error || value != ID_VALUE)
