@@ -107,8 +107,20 @@ if {![file exists $estimate_file] || [file size $estimate_file] == 0} {
   fail "the layout estimate report is empty"
 }
 
+# top-level port names; a pin name without a slash that is not one of these belongs to a
+# module built apart, whose paths end at its own boundary and are left to the whole-design figure
+array set top_ports {}
+foreach port [concat [all_inputs] [all_outputs]] {
+  set top_ports([get_full_name $port]) 1
+}
+
 proc is_port {name} {
   return [expr {[string first "/" $name] < 0}]
+}
+
+proc is_top_port {name} {
+  global top_ports
+  return [info exists top_ports($name)]
 }
 
 # paths of the estimate, sorted by kind
@@ -123,6 +135,9 @@ foreach line [split $estimate_text "\n"] {
   set pattern {^Path from (\S+) to (\S+): starts at \S+, arrives at \S+, is needed at \S+, slack (-?[0-9.]+)$}
   if {![regexp $pattern $line -> start end slack]} {
     fail "cannot parse the estimate line: $line"
+  }
+  if {([is_port $start] && ![is_top_port $start]) || ([is_port $end] && ![is_top_port $end])} {
+    continue
   }
   set kind [expr {[is_port $start] ? "input" : "register"}]
   append kind [expr {[is_port $end] ? "_output" : "_register"}]
