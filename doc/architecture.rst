@@ -75,6 +75,10 @@ Wrappers hold every RAM (``imb_ram_1p``) and FIFO (``imb_fifo``). The RAM wrappe
 simulation and maps arrays over 4,096 bits onto the PDK's 64x64 single-port SRAM macros in synthesis. The block has no
 clock gates and no synchronizers.
 
+The code store answers an access to a flop field in the cycle of its request, from a decode of the address alone. A
+write is registered with its address, data and strobes and reaches the shadow bank one cycle later. The next APB
+transfer and any commit pulse come later than that, so both see the written value.
+
 Code model
 ----------
 
@@ -99,6 +103,7 @@ leaves on ``m_axis``.
 The slice (``imb_ingest_slice``) registers TREADY from its occupancy after the current cycle and from the code
 store's configured flag. TREADY therefore first rises in the cycle after ``STATUS.configured`` is set. The framing
 logic of ingest sees only the registered head entry, and its take signal returns to the slice as a ready.
+
 
 Number formats
 --------------

@@ -100,6 +100,103 @@ module imb_code_store
     COMMIT_COPY
   } commit_state_e;
 
+  typedef struct packed {
+    logic                     geometry;
+    logic                     decode;
+    logic                     threshold;
+    logic                     deadline;
+    logic                     outcome;
+    logic                     slot;
+    logic [OUTCOME_ROW_W-1:0] outcome_row;
+    logic [SLOT_ROW_W-1:0]    slot_row;
+    logic [SLOT_INDEX_W-1:0]  slot_index;
+  } cfg_field_t;
+
+  function automatic cfg_field_t field_decode(logic [APB_ADDR_W-1:0] addr);
+    cfg_field_t field;
+    field.outcome_row = addr[5:2];
+    field.slot_row = addr[8:6];
+    field.slot_index = addr[5:2];
+    field.geometry = (addr == REG_CFG_GEOMETRY);
+    field.decode = (addr == REG_CFG_DECODE);
+    field.threshold = (addr == REG_CFG_THRESHOLD);
+    field.deadline = (addr == REG_CFG_DEADLINE);
+    field.outcome = (addr[APB_ADDR_W-1:6] == REG_CFG_OUTCOME_MAP[APB_ADDR_W-1:6]);
+    field.slot = (addr[APB_ADDR_W-1:9] == REG_CFG_SLOT_BASE[APB_ADDR_W-1:9])
+                 && (int'(field.slot_row) < int'(MB_MAX));
+    return field;
+  endfunction
+
+  // Slots are picked by index compare, as slots 12 to 15 and rows past MB_MAX have no flops.
+  function automatic logic [APB_DATA_W-1:0] field_image(bank_cfg_t cfg, cfg_field_t field);
+    geometry_reg_t  geometry_reg;
+    decode_reg_t    decode_reg;
+    threshold_reg_t threshold_reg;
+    deadline_reg_t  deadline_reg;
+    outcome_reg_t   outcome_reg;
+    slot_reg_t      slot_reg;
+    slot_t          slot_selected;
+
+    slot_selected = '0;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if ((int'(field.slot_row) == row) && (int'(field.slot_index) == slot)) begin
+          slot_selected = cfg.rows[row][slot];
+        end
+      end
+    end
+
+    geometry_reg = '0;
+    geometry_reg.mb = 4'(cfg.geometry.mb);
+    geometry_reg.nb = 5'(cfg.geometry.nb);
+    geometry_reg.z = 7'(cfg.geometry.z);
+    geometry_reg.rounds = 4'(cfg.geometry.rounds);
+    geometry_reg.beats_per_round = 4'(cfg.geometry.beats_per_round);
+
+    decode_reg = '0;
+    decode_reg.norm = 5'(cfg.norm);
+    decode_reg.iter_cap = 6'(cfg.iter_cap);
+    decode_reg.logicals = 5'(cfg.logicals);
+
+    threshold_reg = '0;
+    threshold_reg.threshold = 7'(cfg.threshold);
+    threshold_reg.check_mask = 16'(cfg.check_mask);
+
+    deadline_reg = '0;
+    deadline_reg.deadline = 12'(cfg.deadline);
+
+    outcome_reg = '0;
+    outcome_reg.flips = 16'(cfg.outcome_map[field.outcome_row]);
+
+    slot_reg = '0;
+    slot_reg.shift = 6'(slot_selected.shift);
+    slot_reg.col = 5'(slot_selected.col);
+    slot_reg.valid = slot_selected.valid;
+
+    if (field.geometry) begin
+      return geometry_reg;
+    end else if (field.decode) begin
+      return decode_reg;
+    end else if (field.threshold) begin
+      return threshold_reg;
+    end else if (field.deadline) begin
+      return deadline_reg;
+    end else if (field.outcome) begin
+      return outcome_reg;
+    end else if (field.slot) begin
+      return slot_reg;
+    end
+    return '0;
+  endfunction
+
+  function automatic logic [APB_DATA_W-1:0] strobe_mask(logic [APB_DATA_W/8-1:0] strb);
+    logic [APB_DATA_W-1:0] mask;
+    for (int index = 0; index < APB_DATA_W / 8; index++) begin
+      mask[8*index+:8] = {8{strb[index]}};
+    end
+    return mask;
+  endfunction
+
   function automatic bank_cfg_t bank_reset_value();
     bank_cfg_t cfg;
     cfg = '0;
@@ -159,9 +256,7 @@ module imb_code_store
   // register decode
   cfg_req_t                                             req;
   logic            [   APB_ADDR_W-1:0]                  req_addr;
-  logic            [OUTCOME_ROW_W-1:0]                  outcome_row;
-  logic            [   SLOT_ROW_W-1:0]                  slot_row;
-  logic            [ SLOT_INDEX_W-1:0]                  slot_index;
+  cfg_field_t                                           req_field;
   logic            [  TABLE_COL_W-1:0]                  llr_col;
   logic            [   LLR_WORD_W-1:0]                  llr_word;
   logic            [  TABLE_COL_W-1:0]                  support_col;
@@ -173,7 +268,6 @@ module imb_code_store
   logic                                                 is_deadline;
   logic                                                 is_outcome;
   logic                                                 is_slot;
-  slot_t                                                slot_selected;
   logic                                                 is_llr;
   logic                                                 is_support;
   logic                                                 is_flop;
@@ -181,8 +275,14 @@ module imb_code_store
   logic                                                 is_mapped;
   logic                                                 write_refused;
   logic                                                 flop_write;
+  logic                                                 flop_write_q;
+  logic            [   APB_ADDR_W-1:0]                  write_addr_q;
+  logic            [   APB_DATA_W-1:0]                  write_data_q;
+  logic            [ APB_DATA_W/8-1:0]                  write_strb_q;
+  cfg_field_t                                           write_field;
   logic            [   APB_DATA_W-1:0]                  byte_mask;
   logic            [   APB_DATA_W-1:0]                  cfg_image;
+  logic            [   APB_DATA_W-1:0]                  write_image;
   logic            [   APB_DATA_W-1:0]                  cfg_merged;
   logic            [   APB_DATA_W-1:0]                  table_word;
   logic                                                 immediate_done;
@@ -220,22 +320,19 @@ module imb_code_store
   // address fields
   assign req = regfile_store_cfg_req_i;
   assign req_addr = {req.addr[APB_ADDR_W-1:2], 2'b00};
-  assign outcome_row = req_addr[5:2];
-  assign slot_row = req_addr[8:6];
-  assign slot_index = req_addr[5:2];
   assign llr_col = req_addr[11:6];
   assign llr_word = req_addr[5:2];
   assign support_col = req_addr[12:7];
   assign support_logical = req_addr[6:3];
   assign support_half = req_addr[2];
 
-  assign is_geometry = (req_addr == REG_CFG_GEOMETRY);
-  assign is_decode = (req_addr == REG_CFG_DECODE);
-  assign is_threshold = (req_addr == REG_CFG_THRESHOLD);
-  assign is_deadline = (req_addr == REG_CFG_DEADLINE);
-  assign is_outcome = (req_addr[APB_ADDR_W-1:6] == REG_CFG_OUTCOME_MAP[APB_ADDR_W-1:6]);
-  assign is_slot = (req_addr[APB_ADDR_W-1:9] == REG_CFG_SLOT_BASE[APB_ADDR_W-1:9])
-                   && (int'(slot_row) < int'(MB_MAX));
+  assign req_field = field_decode(req_addr);
+  assign is_geometry = req_field.geometry;
+  assign is_decode = req_field.decode;
+  assign is_threshold = req_field.threshold;
+  assign is_deadline = req_field.deadline;
+  assign is_outcome = req_field.outcome;
+  assign is_slot = req_field.slot;
   assign is_llr = (req_addr[APB_ADDR_W-1:12] == REG_CFG_LLR_BASE[APB_ADDR_W-1:12])
                   && (int'(llr_col) < int'(NB_MAX)) && (int'(llr_word) < int'(LLR_WORDS));
   assign is_support = (req_addr[APB_ADDR_W-1:13] == REG_CFG_SUPPORT_BASE[APB_ADDR_W-1:13])
@@ -248,109 +345,71 @@ module imb_code_store
   // Every configuration write while a commit is busy is refused, even one that would be ignored.
   assign write_refused = req.write && commit_busy;
 
-  always_comb begin
-    for (int index = 0; index < APB_DATA_W / 8; index++) begin
-      byte_mask[8*index+:8] = {8{req.strb[index]}};
-    end
-  end
-
-  // Slots are picked by index compare, as slots 12 to 15 and rows past MB_MAX have no flops.
-  always_comb begin
-    slot_selected = '0;
-    for (int row = 0; row < MB_MAX; row++) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if ((int'(slot_row) == row) && (int'(slot_index) == slot)) begin
-          slot_selected = shadow_cfg.rows[row][slot];
-        end
-      end
-    end
-  end
-
   // read image of the shadow bank
-  always_comb begin
-    geometry_reg_t  geometry_reg;
-    decode_reg_t    decode_reg;
-    threshold_reg_t threshold_reg;
-    deadline_reg_t  deadline_reg;
-    outcome_reg_t   outcome_reg;
-    slot_reg_t      slot_reg;
+  assign cfg_image = field_image(shadow_cfg, req_field);
 
-    geometry_reg = '0;
-    geometry_reg.mb = 4'(shadow_cfg.geometry.mb);
-    geometry_reg.nb = 5'(shadow_cfg.geometry.nb);
-    geometry_reg.z = 7'(shadow_cfg.geometry.z);
-    geometry_reg.rounds = 4'(shadow_cfg.geometry.rounds);
-    geometry_reg.beats_per_round = 4'(shadow_cfg.geometry.beats_per_round);
+  // A flop-field write is answered in its request cycle and lands in the shadow
+  // bank one cycle later, which keeps the APB inputs off the bank write enables.
+  // The next APB transfer and a commit pulse both come later, so they see it.
+  assign flop_write = req.valid && is_mapped && is_flop && req.write && !commit_busy;
 
-    decode_reg = '0;
-    decode_reg.norm = 5'(shadow_cfg.norm);
-    decode_reg.iter_cap = 6'(shadow_cfg.iter_cap);
-    decode_reg.logicals = 5'(shadow_cfg.logicals);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flop_write_q <= 1'b0;
+    end else begin
+      flop_write_q <= flop_write;
+    end
+  end
 
-    threshold_reg = '0;
-    threshold_reg.threshold = 7'(shadow_cfg.threshold);
-    threshold_reg.check_mask = 16'(shadow_cfg.check_mask);
-
-    deadline_reg = '0;
-    deadline_reg.deadline = 12'(shadow_cfg.deadline);
-
-    outcome_reg = '0;
-    outcome_reg.flips = 16'(shadow_cfg.outcome_map[outcome_row]);
-
-    slot_reg = '0;
-    slot_reg.shift = 6'(slot_selected.shift);
-    slot_reg.col = 5'(slot_selected.col);
-    slot_reg.valid = slot_selected.valid;
-
-    cfg_image = '0;
-    if (is_geometry) begin
-      cfg_image = geometry_reg;
-    end else if (is_decode) begin
-      cfg_image = decode_reg;
-    end else if (is_threshold) begin
-      cfg_image = threshold_reg;
-    end else if (is_deadline) begin
-      cfg_image = deadline_reg;
-    end else if (is_outcome) begin
-      cfg_image = outcome_reg;
-    end else if (is_slot) begin
-      cfg_image = slot_reg;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_addr_q <= '0;
+      write_data_q <= '0;
+      write_strb_q <= '0;
+    end else if (flop_write) begin
+      write_addr_q <= req_addr;
+      write_data_q <= req.wdata;
+      write_strb_q <= req.strb;
     end
   end
 
   // field write into the shadow bank
-  assign cfg_merged = (cfg_image & ~byte_mask) | (req.wdata & byte_mask);
+  assign write_field = field_decode(write_addr_q);
+  assign write_image = field_image(shadow_cfg, write_field);
+  assign byte_mask   = strobe_mask(write_strb_q);
+  assign cfg_merged  = (write_image & ~byte_mask) | (write_data_q & byte_mask);
 
   always_comb begin
     cfg_reg_t merged;
     merged = cfg_merged;
 
     shadow_cfg_written = shadow_cfg;
-    if (is_geometry) begin
+    if (write_field.geometry) begin
       shadow_cfg_written.geometry.mb = MB_W'(merged.geometry.mb);
       shadow_cfg_written.geometry.nb = NB_W'(merged.geometry.nb);
       shadow_cfg_written.geometry.z = Z_W'(merged.geometry.z);
       shadow_cfg_written.geometry.rounds = MB_W'(merged.geometry.rounds);
       shadow_cfg_written.geometry.beats_per_round = MB_W'(merged.geometry.beats_per_round);
     end
-    if (is_decode) begin
+    if (write_field.decode) begin
       shadow_cfg_written.norm = NORM_W'(merged.decode.norm);
       shadow_cfg_written.iter_cap = ITER_W'(merged.decode.iter_cap);
       shadow_cfg_written.logicals = LOGICAL_CNT_W'(merged.decode.logicals);
     end
-    if (is_threshold) begin
+    if (write_field.threshold) begin
       shadow_cfg_written.threshold  = CONF_W'(merged.threshold.threshold);
       shadow_cfg_written.check_mask = OUTCOME_W'(merged.threshold.check_mask);
     end
-    if (is_deadline) begin
+    if (write_field.deadline) begin
       shadow_cfg_written.deadline = CYCLES_W'(merged.deadline.deadline);
     end
-    if (is_outcome) begin
-      shadow_cfg_written.outcome_map[outcome_row] = OUTCOME_W'(merged.outcome.flips);
+    if (write_field.outcome) begin
+      shadow_cfg_written.outcome_map[write_field.outcome_row] = OUTCOME_W'(merged.outcome.flips);
     end
     for (int row = 0; row < MB_MAX; row++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if (is_slot && (int'(slot_row) == row) && (int'(slot_index) == slot)) begin
+        if (write_field.slot && (int'(write_field.slot_row) == row)
+            && (int'(write_field.slot_index) == slot)) begin
           shadow_cfg_written.rows[row][slot].shift = SHIFT_W'(merged.slot.shift);
           shadow_cfg_written.rows[row][slot].col   = COL_W'(merged.slot.col);
           shadow_cfg_written.rows[row][slot].valid = merged.slot.valid;
@@ -359,13 +418,11 @@ module imb_code_store
     end
   end
 
-  assign flop_write = req.valid && is_mapped && is_flop && req.write && !commit_busy;
-
   // bank flops
   assign bank_write_cfg = flop_copy ? cfg_q[active_bank_q] : shadow_cfg_written;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign bank_write_en[bank] = (BANK_W'(bank) == shadow_bank) && (flop_copy || flop_write);
+    assign bank_write_en[bank] = (BANK_W'(bank) == shadow_bank) && (flop_copy || flop_write_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
