@@ -71,66 +71,68 @@ module imb_ingest
       first_round: 1'b1
   };
 
-  slice_beat_t                         port_slice_beat;
-  slice_beat_t                         slice_ingest_beat;
-  logic                                slice_ingest_valid;
-  logic                                ingest_slice_ready;
-  logic             [     TUSER_W-1:0] slice_ingest_user;
-  logic                                slice_ingest_last;
+  slice_beat_t                                   port_slice_beat;
+  slice_beat_t                                   slice_ingest_beat;
+  logic                                          slice_ingest_valid;
+  logic                                          ingest_slice_ready;
+  logic             [     TUSER_W-1:0]           slice_ingest_user;
+  logic                                          slice_ingest_last;
 
-  frame_state_e                        state_q;
-  frame_state_e                        state_d;
-  logic                                state_en;
-  frame_count_t                        count_q;
-  frame_count_t                        count_d;
-  frame_count_t                        count_beat;
-  logic             [       TAG_W-1:0] job_tag_q;
-  logic                                job_bank_q;
-  logic                                job_window_q;
-  logic                                job_zero_q;
-  logic                                job_zero_d;
-  logic                                tag_seen_q;
-  logic                                next_window_q;
-  logic             [     WINDOWS-1:0] window_busy_q;
-  logic             [     WINDOWS-1:0] window_busy_d;
-  window_syndrome_t [     WINDOWS-1:0] window_q;
-  lane_mask_t                          raw_q              [MB_MAX];
+  frame_state_e                                  state_q;
+  frame_state_e                                  state_d;
+  logic                                          state_en;
+  frame_count_t                                  count_q;
+  frame_count_t                                  count_d;
+  frame_count_t                                  count_beat;
+  logic             [       TAG_W-1:0]           job_tag_q;
+  logic                                          job_bank_q;
+  logic                                          job_window_q;
+  logic                                          job_zero_q;
+  logic                                          job_zero_d;
+  logic                                          tag_seen_q;
+  logic                                          next_window_q;
+  logic             [     WINDOWS-1:0]           window_busy_q;
+  logic             [     WINDOWS-1:0]           window_busy_d;
+  window_syndrome_t [     WINDOWS-1:0]           window_q;
+  lane_mask_t                                    raw_q              [MB_MAX];
 
-  beat_user_t                          beat_user;
-  logic                                beat_bank;
-  logic             [        MB_W-1:0] beat_mb;
-  logic             [        MB_W-1:0] beat_bpr;
-  logic             [         Z_W-1:0] beat_z;
-  lane_mask_t                          lane_valid;
-  lane_mask_t                          beat_raw;
-  lane_mask_t                          beat_detector;
-  logic                                beat_detector_zero;
-  logic                                beat_final;
-  logic                                beat_closes;
-  logic                                beat_good;
-  logic                                position_last;
-  logic             [      GATE_W-1:0] gate_need;
-  logic                                gate_open;
+  beat_user_t                                    beat_user;
+  logic                                          beat_bank;
+  lane_mask_t       [       BANKS-1:0]           bank_lanes_q;
+  logic             [       BANKS-1:0][MB_W-1:0] bank_mb_last_q;
+  logic             [       BANKS-1:0][MB_W-1:0] bank_bpr_last_q;
+  lane_mask_t                                    beat_lanes;
+  logic             [        MB_W-1:0]           beat_mb_last;
+  logic             [        MB_W-1:0]           beat_bpr_last;
+  lane_mask_t                                    beat_raw;
+  lane_mask_t                                    beat_detector;
+  logic                                          beat_detector_zero;
+  logic                                          beat_final;
+  logic                                          beat_closes;
+  logic                                          beat_good;
+  logic                                          position_last;
+  logic             [      GATE_W-1:0]           gate_need;
+  logic                                          gate_open;
 
-  logic                                frame_open;
-  logic                                beat_present;
-  logic                                flush;
-  logic                                start_candidate;
-  logic                                start_allowed;
-  logic                                start_fire;
-  logic                                rule_a;
-  logic                                rule_b;
-  logic                                take_open;
-  logic                                take_beat;
-  logic                                drop_beat;
-  logic                                beat_accept;
+  logic                                          frame_open;
+  logic                                          beat_present;
+  logic                                          flush;
+  logic                                          start_candidate;
+  logic                                          start_allowed;
+  logic                                          start_fire;
+  logic                                          rule_a;
+  logic                                          rule_b;
+  logic                                          take_open;
+  logic                                          take_beat;
+  logic                                          drop_beat;
+  logic                                          beat_accept;
 
-  logic                                close_valid;
-  logic                                close_taken;
-  job_desc_t                           close_desc;
-  logic                                desc_push_ready;
-  logic             [DESC_COUNT_W-1:0] desc_count;
-  logic                                desc_full;
+  logic                                          close_valid;
+  logic                                          close_taken;
+  job_desc_t                                     close_desc;
+  logic                                          desc_push_ready;
+  logic             [DESC_COUNT_W-1:0]           desc_count;
+  logic                                          desc_full;
 
   // input slice
   assign port_slice_beat.last  = s_axis_tlast_i;
@@ -158,23 +160,45 @@ module imb_ingest
   assign beat_user = beat_user_t'(slice_ingest_user);
   assign frame_open = (state_q == FRAME_OPEN);
   assign beat_bank = frame_open ? job_bank_q : store_active_bank_i;
-  assign beat_mb = store_cfg_i[beat_bank].geometry.mb;
-  assign beat_bpr = store_cfg_i[beat_bank].geometry.beats_per_round;
-  assign beat_z = store_cfg_i[beat_bank].geometry.z;
   assign count_beat = frame_open ? count_q : FRAME_COUNT_START;
 
-  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane_valid
-    assign lane_valid[lane] = (Z_W'(lane) < beat_z);
+  // geometry of each bank
+  // The lane mask and last positions are registered per bank, so the beat path
+  // sees only a select by the bank. A bank changes only while it is the shadow
+  // bank with no job in flight, and it becomes active many cycles after its last
+  // write, so the copy of a bank in use always matches its fields.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_geometry
+    lane_mask_t bank_lanes;
+
+    for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane
+      assign bank_lanes[lane] = (Z_W'(lane) < store_cfg_i[bank].geometry.z);
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_lanes_q[bank] <= '0;
+        bank_mb_last_q[bank] <= '0;
+        bank_bpr_last_q[bank] <= '0;
+      end else begin
+        bank_lanes_q[bank] <= bank_lanes;
+        bank_mb_last_q[bank] <= store_cfg_i[bank].geometry.mb - MB_W'(1);
+        bank_bpr_last_q[bank] <= store_cfg_i[bank].geometry.beats_per_round - MB_W'(1);
+      end
+    end
   end
 
+  assign beat_lanes = bank_lanes_q[beat_bank];
+  assign beat_mb_last = bank_mb_last_q[beat_bank];
+  assign beat_bpr_last = bank_bpr_last_q[beat_bank];
+
   // detector formation
-  assign beat_raw = slice_ingest_beat.lanes & lane_valid;
+  assign beat_raw = slice_ingest_beat.lanes & beat_lanes;
   assign beat_detector = count_beat.first_round ? beat_raw : (beat_raw ^ raw_q[count_beat.position]);
   assign beat_detector_zero = (beat_detector == '0);
 
   // position in the job
-  assign beat_final = (MB_W'(count_beat.beat) == beat_mb - MB_W'(1));
-  assign position_last = (MB_W'(count_beat.position) == beat_bpr - MB_W'(1));
+  assign beat_final = (MB_W'(count_beat.beat) == beat_mb_last);
+  assign position_last = (MB_W'(count_beat.position) == beat_bpr_last);
   assign beat_closes = slice_ingest_last || beat_final;
   assign beat_good = slice_ingest_last && beat_final;
 

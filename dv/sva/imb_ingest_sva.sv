@@ -19,13 +19,17 @@ module imb_ingest_sva
     input ingest_event_t                  ingest_event_o,
 
     // internal
-    input logic               slice_ingest_valid,
-    input logic               ingest_slice_ready,
-    input logic [TUSER_W-1:0] slice_ingest_user,
-    input logic               slice_ingest_last,
-    input logic               close_taken,
-    input logic               gate_open,
-    input logic               desc_push_ready
+    input logic                     slice_ingest_valid,
+    input logic                     ingest_slice_ready,
+    input logic       [TUSER_W-1:0] slice_ingest_user,
+    input logic                     slice_ingest_last,
+    input logic                     close_taken,
+    input logic                     gate_open,
+    input logic                     desc_push_ready,
+    input logic                     beat_bank,
+    input lane_mask_t               beat_lanes,
+    input logic       [   MB_W-1:0] beat_mb_last,
+    input logic       [   MB_W-1:0] beat_bpr_last
 );
 
   localparam int unsigned FLIGHT_W = $clog2(WINDOWS + 1);
@@ -41,6 +45,7 @@ module imb_ingest_sva
   logic       [ ROUND_W-1:0] beat_round;
   logic       [   TAG_W-1:0] beat_tag;
   lane_mask_t                desc_lane_valid;
+  lane_mask_t                beat_lanes_expected;
 
   assign beat_taken = slice_ingest_valid && ingest_slice_ready;
   assign beat_tag   = slice_ingest_user[TAG_W-1:0];
@@ -187,6 +192,18 @@ module imb_ingest_sva
       |-> ((ingest_core_syndrome_o[ingest_core_desc_o.window][row] & ~desc_lane_valid) == '0))
     else $error("window lane past Z not zero");
   end
+
+  // registered geometry copy of the bank a beat uses
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_beat_lane
+    assign beat_lanes_expected[lane] = (Z_W'(lane) < store_cfg_i[beat_bank].geometry.z);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_ingest_valid
+    |-> (beat_lanes == beat_lanes_expected)
+        && (beat_mb_last == store_cfg_i[beat_bank].geometry.mb - MB_W'(1))
+        && (beat_bpr_last == store_cfg_i[beat_bank].geometry.beats_per_round - MB_W'(1)))
+  else $error("registered geometry of the beat bank is stale");
 
   logic unused_fields;
   assign unused_fields = ^{slice_ingest_user, ingest_decision_close_o.bank};
