@@ -21,6 +21,7 @@ module imb_code_store_sva
     input logic            [       BANKS-1:0][JOB_COUNT_W-1:0] job_count_q,
     input logic                                                commit_start,
     input logic                                                flop_copy,
+    input logic                                                flop_write_q,
     input logic                                                llr_copy_busy,
     input logic                                                support_copy_busy,
     input logic                                                llr_ram_req,
@@ -114,6 +115,11 @@ module imb_code_store_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) (busy && !flop_copy) |=> $stable(
       store_cfg_o
   ));
+
+  // A flop-field write lands a cycle after its request, and it must still find
+  // the store idle, or it would change a bank under the commit check or the copy.
+  a_write_lands_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flop_write_q |-> !busy);
 
   // second commit while busy
   a_commit_refused :
