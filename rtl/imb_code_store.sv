@@ -128,6 +128,8 @@ module imb_code_store
   endfunction
 
   // Slots are picked by index compare, as slots 12 to 15 and rows past MB_MAX have no flops.
+  // The fields are disjoint, so the image is an and-or of the selected words, which keeps
+  // the read from the APB address shallow.
   function automatic logic [APB_DATA_W-1:0] field_image(bank_cfg_t cfg, cfg_field_t field);
     geometry_reg_t  geometry_reg;
     decode_reg_t    decode_reg;
@@ -141,7 +143,7 @@ module imb_code_store
     for (int row = 0; row < MB_MAX; row++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if ((int'(field.slot_row) == row) && (int'(field.slot_index) == slot)) begin
-          slot_selected = cfg.rows[row][slot];
+          slot_selected = slot_selected | cfg.rows[row][slot];
         end
       end
     end
@@ -173,20 +175,12 @@ module imb_code_store
     slot_reg.col = 5'(slot_selected.col);
     slot_reg.valid = slot_selected.valid;
 
-    if (field.geometry) begin
-      return geometry_reg;
-    end else if (field.decode) begin
-      return decode_reg;
-    end else if (field.threshold) begin
-      return threshold_reg;
-    end else if (field.deadline) begin
-      return deadline_reg;
-    end else if (field.outcome) begin
-      return outcome_reg;
-    end else if (field.slot) begin
-      return slot_reg;
-    end
-    return '0;
+    return ({APB_DATA_W{field.geometry}} & geometry_reg)
+           | ({APB_DATA_W{field.decode}} & decode_reg)
+           | ({APB_DATA_W{field.threshold}} & threshold_reg)
+           | ({APB_DATA_W{field.deadline}} & deadline_reg)
+           | ({APB_DATA_W{field.outcome}} & outcome_reg)
+           | ({APB_DATA_W{field.slot}} & slot_reg);
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] strobe_mask(logic [APB_DATA_W/8-1:0] strb);
@@ -676,14 +670,16 @@ module imb_code_store
   // response
   assign immediate_done = req.valid && !table_done_q && (!is_mapped || !is_table || write_refused);
 
+  // The flop-field read data is qualified by its address alone, as the register file
+  // takes rdata only with done.
   always_comb begin
     store_regfile_cfg_rsp_o = '0;
+    if (!table_done_q && !req.write && is_mapped && is_flop) begin
+      store_regfile_cfg_rsp_o.rdata = cfg_image;
+    end
     if (immediate_done) begin
       store_regfile_cfg_rsp_o.done  = 1'b1;
       store_regfile_cfg_rsp_o.error = !is_mapped || write_refused;
-      if (!req.write && is_mapped && is_flop) begin
-        store_regfile_cfg_rsp_o.rdata = cfg_image;
-      end
     end else if (table_done_q) begin
       store_regfile_cfg_rsp_o.done = 1'b1;
       if (!req.write) begin
