@@ -71,68 +71,69 @@ module imb_ingest
       first_round: 1'b1
   };
 
-  slice_beat_t                                   port_slice_beat;
-  slice_beat_t                                   slice_ingest_beat;
-  logic                                          slice_ingest_valid;
-  logic                                          ingest_slice_ready;
-  logic             [     TUSER_W-1:0]           slice_ingest_user;
-  logic                                          slice_ingest_last;
+  slice_beat_t                                     port_slice_beat;
+  slice_beat_t                                     slice_ingest_beat;
+  logic                                            slice_ingest_valid;
+  logic                                            ingest_slice_ready;
+  logic             [     TUSER_W-1:0]             slice_ingest_user;
+  logic                                            slice_ingest_last;
 
-  frame_state_e                                  state_q;
-  frame_state_e                                  state_d;
-  logic                                          state_en;
-  frame_count_t                                  count_q;
-  frame_count_t                                  count_d;
-  frame_count_t                                  count_beat;
-  logic             [       TAG_W-1:0]           job_tag_q;
-  logic                                          job_bank_q;
-  logic                                          job_window_q;
-  logic                                          job_zero_q;
-  logic                                          job_zero_d;
-  logic                                          tag_seen_q;
-  logic                                          next_window_q;
-  logic             [     WINDOWS-1:0]           window_busy_q;
-  logic             [     WINDOWS-1:0]           window_busy_d;
-  window_syndrome_t [     WINDOWS-1:0]           window_q;
-  lane_mask_t                                    raw_q              [MB_MAX];
+  frame_state_e                                    state_q;
+  frame_state_e                                    state_d;
+  logic                                            state_en;
+  frame_count_t                                    count_q;
+  frame_count_t                                    count_d;
+  frame_count_t                                    count_beat;
+  logic             [       TAG_W-1:0]             job_tag_q;
+  logic                                            job_bank_q;
+  logic                                            job_window_q;
+  logic                                            job_zero_q;
+  logic                                            job_zero_d;
+  logic                                            tag_seen_q;
+  logic                                            next_window_q;
+  logic             [     WINDOWS-1:0]             window_busy_q;
+  logic             [     WINDOWS-1:0]             window_busy_d;
+  window_syndrome_t [     WINDOWS-1:0]             window_q;
+  lane_mask_t                                      raw_q              [MB_MAX];
 
-  beat_user_t                                    beat_user;
-  logic                                          beat_bank;
-  lane_mask_t       [       BANKS-1:0]           bank_lanes_q;
-  logic             [       BANKS-1:0][MB_W-1:0] bank_mb_last_q;
-  logic             [       BANKS-1:0][MB_W-1:0] bank_bpr_last_q;
-  lane_mask_t                                    beat_lanes;
-  logic             [        MB_W-1:0]           beat_mb_last;
-  logic             [        MB_W-1:0]           beat_bpr_last;
-  lane_mask_t                                    beat_raw;
-  lane_mask_t                                    beat_detector;
-  logic                                          beat_detector_zero;
-  logic                                          beat_final;
-  logic                                          beat_closes;
-  logic                                          beat_good;
-  logic                                          position_last;
-  logic             [      GATE_W-1:0]           gate_need;
-  logic                                          gate_open;
+  beat_user_t                                      beat_user;
+  logic                                            beat_bank;
+  lane_mask_t       [       BANKS-1:0]             bank_lanes_q;
+  logic             [       BANKS-1:0][  MB_W-1:0] bank_mb_last_q;
+  logic             [       BANKS-1:0][  MB_W-1:0] bank_bpr_last_q;
+  lane_mask_t                                      beat_lanes;
+  logic             [        MB_W-1:0]             beat_mb_last;
+  logic             [        MB_W-1:0]             beat_bpr_last;
+  lane_mask_t                                      beat_raw;
+  lane_mask_t                                      beat_detector;
+  logic                                            beat_detector_zero;
+  logic                                            beat_final;
+  logic                                            beat_closes;
+  logic                                            beat_good;
+  logic                                            position_last;
+  logic             [       BANKS-1:0][GATE_W-1:0] bank_room_q;
+  logic             [      GATE_W-1:0]             beat_room;
+  logic                                            gate_open;
 
-  logic                                          frame_open;
-  logic                                          beat_present;
-  logic                                          flush;
-  logic                                          start_candidate;
-  logic                                          start_allowed;
-  logic                                          start_fire;
-  logic                                          rule_a;
-  logic                                          rule_b;
-  logic                                          take_open;
-  logic                                          take_beat;
-  logic                                          drop_beat;
-  logic                                          beat_accept;
+  logic                                            frame_open;
+  logic                                            beat_present;
+  logic                                            flush;
+  logic                                            start_candidate;
+  logic                                            start_allowed;
+  logic                                            start_fire;
+  logic                                            rule_a;
+  logic                                            rule_b;
+  logic                                            take_open;
+  logic                                            take_beat;
+  logic                                            drop_beat;
+  logic                                            beat_accept;
 
-  logic                                          close_valid;
-  logic                                          close_taken;
-  job_desc_t                                     close_desc;
-  logic                                          desc_push_ready;
-  logic             [DESC_COUNT_W-1:0]           desc_count;
-  logic                                          desc_full;
+  logic                                            close_valid;
+  logic                                            close_taken;
+  job_desc_t                                       close_desc;
+  logic                                            desc_push_ready;
+  logic             [DESC_COUNT_W-1:0]             desc_count;
+  logic                                            desc_full;
 
   // input slice
   assign port_slice_beat.last  = s_axis_tlast_i;
@@ -179,10 +180,13 @@ module imb_ingest
         bank_lanes_q[bank] <= '0;
         bank_mb_last_q[bank] <= '0;
         bank_bpr_last_q[bank] <= '0;
+        bank_room_q[bank] <= '0;
       end else begin
         bank_lanes_q[bank] <= bank_lanes;
         bank_mb_last_q[bank] <= store_cfg_i[bank].geometry.mb - MB_W'(1);
         bank_bpr_last_q[bank] <= store_cfg_i[bank].geometry.beats_per_round - MB_W'(1);
+        bank_room_q[bank] <=
+            GATE_W'(store_cfg_i[bank].deadline) - GATE_W'(store_job_cycles_i[bank]);
       end
     end
   end
@@ -190,6 +194,7 @@ module imb_ingest
   assign beat_lanes = bank_lanes_q[beat_bank];
   assign beat_mb_last = bank_mb_last_q[beat_bank];
   assign beat_bpr_last = bank_bpr_last_q[beat_bank];
+  assign beat_room = bank_room_q[beat_bank];
 
   // detector formation
   assign beat_raw = slice_ingest_beat.lanes & beat_lanes;
@@ -205,9 +210,10 @@ module imb_ingest
   // admission gate for a job's last beat
   // An idle core always admits, so a deadline below the job bound yields
   // timeouts instead of holding the stream for ever.
-  assign gate_need = GATE_W'(core_ingest_remaining_i) + GATE_W'(store_job_cycles_i[beat_bank]);
+  // The room is the deadline less the job time of the bank, negative when the job
+  // time alone exceeds the deadline.
   assign gate_open = (core_ingest_remaining_i == '0)
-                     || (gate_need <= GATE_W'(store_cfg_i[beat_bank].deadline));
+                     || (!beat_room[GATE_W-1] && (GATE_W'(core_ingest_remaining_i) <= beat_room));
 
   // framing rules
   assign beat_present = slice_ingest_valid;

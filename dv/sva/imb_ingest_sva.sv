@@ -19,17 +19,19 @@ module imb_ingest_sva
     input ingest_event_t                  ingest_event_o,
 
     // internal
-    input logic                     slice_ingest_valid,
-    input logic                     ingest_slice_ready,
-    input logic       [TUSER_W-1:0] slice_ingest_user,
-    input logic                     slice_ingest_last,
-    input logic                     close_taken,
-    input logic                     gate_open,
-    input logic                     desc_push_ready,
-    input logic                     beat_bank,
-    input lane_mask_t               beat_lanes,
-    input logic       [   MB_W-1:0] beat_mb_last,
-    input logic       [   MB_W-1:0] beat_bpr_last
+    input logic                                    slice_ingest_valid,
+    input logic                                    ingest_slice_ready,
+    input logic       [ TUSER_W-1:0]               slice_ingest_user,
+    input logic                                    slice_ingest_last,
+    input logic                                    close_taken,
+    input logic                                    gate_open,
+    input logic                                    desc_push_ready,
+    input logic                                    beat_bank,
+    input lane_mask_t                              beat_lanes,
+    input logic       [    MB_W-1:0]               beat_mb_last,
+    input logic       [    MB_W-1:0]               beat_bpr_last,
+    input logic       [CYCLES_W-1:0]               core_ingest_remaining_i,
+    input logic       [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i
 );
 
   localparam int unsigned FLIGHT_W = $clog2(WINDOWS + 1);
@@ -204,6 +206,15 @@ module imb_ingest_sva
         && (beat_mb_last == store_cfg_i[beat_bank].geometry.mb - MB_W'(1))
         && (beat_bpr_last == store_cfg_i[beat_bank].geometry.beats_per_round - MB_W'(1)))
   else $error("registered geometry of the beat bank is stale");
+
+  // admission rule of a job's last beat
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_ingest_valid
+    |-> gate_open == ((core_ingest_remaining_i == '0)
+                      || ((CYCLES_W + 1)'(core_ingest_remaining_i)
+                          + (CYCLES_W + 1)'(store_job_cycles_i[beat_bank])
+                          <= (CYCLES_W + 1)'(store_cfg_i[beat_bank].deadline))))
+  else $error("admission gate disagrees with the deadline rule");
 
   logic unused_fields;
   assign unused_fields = ^{slice_ingest_user, ingest_decision_close_o.bank};
