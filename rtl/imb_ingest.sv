@@ -163,11 +163,11 @@ module imb_ingest
   assign beat_bank = frame_open ? job_bank_q : store_active_bank_i;
   assign count_beat = frame_open ? count_q : FRAME_COUNT_START;
 
-  // geometry of each bank
-  // The lane mask and last positions are registered per bank, so the beat path
-  // sees only a select by the bank. A bank changes only while it is the shadow
-  // bank with no job in flight, and it becomes active many cycles after its last
-  // write, so the copy of a bank in use always matches its fields.
+  // geometry and admission room of each bank
+  // These are registered per bank, so the beat path sees only a select by the
+  // bank. A bank changes only while it is the shadow bank with no job in flight,
+  // and it becomes active many cycles after its last write, so the copy of a bank
+  // in use always matches its fields and job time.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_geometry
     lane_mask_t bank_lanes;
 
