@@ -75,6 +75,10 @@ Wrappers hold every RAM (``imb_ram_1p``) and FIFO (``imb_fifo``). The RAM wrappe
 simulation and maps arrays over 4,096 bits onto the PDK's 64x64 single-port SRAM macros in synthesis. The block has no
 clock gates and no synchronizers.
 
+The code store answers an access to a flop field in the cycle of its request, from a decode of the address alone. A
+write is registered with its address, data and strobes and reaches the shadow bank one cycle later. The next APB
+transfer and any commit pulse come later than that, so both see the written value.
+
 Code model
 ----------
 
@@ -99,6 +103,11 @@ leaves on ``m_axis``.
 The slice (``imb_ingest_slice``) registers TREADY from its occupancy after the current cycle and from the code
 store's configured flag. TREADY therefore first rises in the cycle after ``STATUS.configured`` is set. The framing
 logic of ingest sees only the registered head entry, and its take signal returns to the slice as a ready.
+
+Ingest registers for each bank the lane mask below z, the last beat (MB - 1), the last beat of a round and the room of
+the admission rule (DEADLINE less the job time), and a beat selects the copy of its bank. A bank's fields change only
+while it is the shadow bank with no job in flight, and a bank becomes active long after its last write, so the copy of
+every bank in use matches its fields.
 
 Number formats
 --------------
