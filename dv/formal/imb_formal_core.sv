@@ -1,14 +1,15 @@
 module imb_formal_core
   import imb_pkg::*;
 #(
-    // 0 job order, 1 converged syndrome, 2 latency bound
+    // 0 job order, 1 converged syndrome, 2 latency bound, 3 idle state
     parameter int unsigned PROPERTY = 0,
     // 1 drives the fixed test code into both banks, 0 any valid constant bank
     parameter bit FIXED_CODE = 1'b1,
     parameter int unsigned CAP_LIMIT = 2,
     parameter bit READY_ALWAYS = 1'b0,
     // 1 adds the bounded progress check to the job order property
-    parameter bit PROGRESS = 1'b1
+    parameter bit PROGRESS = 1'b1,
+    parameter int unsigned TEST_Z = 3
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -20,19 +21,20 @@ module imb_formal_core
     input logic             [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i,
     input logic             [      WINDOWS-1:0] decision_core_expired_i,
     input logic                                 decision_core_token_ready_i,
-    input logic                                 watch_choose_i
+    input logic                                 watch_choose_i,
+    input logic                                 window_first_i
 );
 
   localparam int unsigned PROPERTY_ORDER = 0;
   localparam int unsigned PROPERTY_CONVERGED = 1;
   localparam int unsigned PROPERTY_LATENCY = 2;
+  localparam int unsigned PROPERTY_IDLE = 3;
   localparam int unsigned HELD_W = 2;
   localparam int unsigned AGE_W = 8;
 
-  // fixed test code: MB 2, NB 4, Z 3, one round of two beats
+  // fixed test code: MB 2, NB 4, one round of two beats
   localparam int unsigned TEST_MB = 2;
   localparam int unsigned TEST_NB = 4;
-  localparam int unsigned TEST_Z = 3;
 
   function automatic bank_cfg_t test_code();
     bank_cfg_t cfg;
@@ -42,13 +44,16 @@ module imb_formal_core
     cfg.geometry.z = Z_W'(TEST_Z);
     cfg.geometry.rounds = MB_W'(1);
     cfg.geometry.beats_per_round = MB_W'(2);
-    cfg.rows[0][0] = '{valid: 1'b1, col: COL_W'(0), shift: SHIFT_W'(0)};
-    cfg.rows[0][1] = '{valid: 1'b1, col: COL_W'(1), shift: SHIFT_W'(1)};
-    cfg.rows[0][2] = '{valid: 1'b1, col: COL_W'(2), shift: SHIFT_W'(2)};
-    cfg.rows[1][0] = '{valid: 1'b1, col: COL_W'(0), shift: SHIFT_W'(1)};
-    cfg.rows[1][1] = '{valid: 1'b1, col: COL_W'(1), shift: SHIFT_W'(2)};
-    cfg.rows[1][2] = '{valid: 1'b1, col: COL_W'(2), shift: SHIFT_W'(0)};
-    cfg.rows[1][3] = '{valid: 1'b1, col: COL_W'(3), shift: SHIFT_W'(1)};
+    // shift (row + column) mod Z, all columns but the last in row 0
+    for (int row = 0; row < TEST_MB; row++) begin
+      for (int col = 0; col < TEST_NB - 1 + row; col++) begin
+        cfg.rows[row][col] = '{
+            valid: 1'b1,
+            col: COL_W'(col),
+            shift: SHIFT_W'((row + col) % TEST_Z)
+        };
+      end
+    end
     cfg.norm = NORM_RESET;
     cfg.iter_cap = ITER_W'(CAP_LIMIT);
     cfg.logicals = LOGICAL_CNT_W'(2);
@@ -244,10 +249,27 @@ module imb_formal_core
     end
   end
 
+  // The bounded proof starts the alternation at either window, so that its
+  // first job also reads and releases window 1.
+  logic window_first;
+  logic window_first_q;
+
+  always_ff @(posedge clk_i) begin
+    window_first_q <= window_first_i;
+  end
+
+  always_comb begin
+    if (started_q) begin
+      assume (window_first_i == window_first_q);
+    end
+  end
+
+  assign window_first = (PROPERTY == PROPERTY_CONVERGED) && window_first_i;
+
   always_comb begin
     if (ingest_core_desc_valid_i) begin
       assume (held_q < HELD_W'(WINDOWS));
-      assume (ingest_core_desc_i.window == next_window_q);
+      assume (ingest_core_desc_i.window == (next_window_q ^ window_first));
     end
   end
 
@@ -488,6 +510,47 @@ module imb_formal_core
       if (rst_ni) begin
         cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
                && !core_decision_token.converged);
+      end
+    end
+  end
+
+  if (PROPERTY == PROPERTY_IDLE) begin : g_idle
+    logic              core_idle;
+    logic              core_hold;
+    logic              pipe_empty;
+    logic [NB_MAX-1:0] code_columns;
+
+    // The front end does not resolve an enum member through a hierarchical
+    // name, so the states are compared by their encoding (idle 0, finish 3, token 5).
+    assign core_idle = (u_core.state_q == 3'd0);
+    assign core_hold = (u_core.state_q == 3'd3)
+                       || ((u_core.state_q == 3'd5) && (u_core.token_q.status == STATUS_DECODED));
+    assign pipe_empty = !u_core.sched_core_valid_s1 && !u_core.valid_s2_q && !u_core.valid_s3_q
+                        && !u_core.valid_s4_q && !u_core.u_cn_array.cn_valid_s3_q
+                        && !u_core.u_cn_array.cn_valid_s4_q
+                        && !u_core.u_convergence.verdict_valid_q
+                        && (u_core.u_scheduler.history_valid_q == '0)
+                        && (u_core.u_scheduler.state_q == '0);
+
+    always_comb begin
+      for (int col = 0; col < NB_MAX; col++) begin
+        code_columns[col] = (NB_W'(col) < u_core.job_cfg.geometry.nb);
+      end
+    end
+
+    // an idle core holds nothing of its last job but data
+    always_comb begin
+      if (rst_ni) begin
+        assert (!core_idle || (pipe_empty && !u_core.init_wr_valid_q && !u_core.conf_start_q.valid
+                               && !core_decision_token_valid));
+        // posterior held from the verdict to the token
+        assert (!core_hold || ((u_core.u_posterior.post_we & code_columns) == '0));
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        cover (desc_take && !ingest_core_desc_i.frame_error && u_core.conf_busy_q);
       end
     end
   end
