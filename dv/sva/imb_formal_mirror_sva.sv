@@ -118,7 +118,22 @@ module imb_formal_core_mirror_sva
     input core_token_t                                  core_decision_token_o,
     input logic                                         core_decision_token_valid_o,
     input logic                                         decision_core_token_ready_i,
-    input post_word_t       [ NB_MAX-1:0]               post_q
+    input post_word_t       [ NB_MAX-1:0]               post_q,
+    input logic                                         core_idle,
+    input logic                                         sched_idle,
+    input logic                                         sched_history_valid,
+    input logic                                         sched_core_valid_s1,
+    input logic                                         valid_s2_q,
+    input logic                                         valid_s3_q,
+    input logic                                         valid_s4_q,
+    input logic                                         cn_valid_s3,
+    input logic                                         cn_valid_s4,
+    input logic                                         verdict_valid,
+    input logic                                         init_wr_valid_q,
+    input logic                                         conf_start_valid,
+    input logic                                         core_hold,
+    input logic             [ NB_MAX-1:0]               post_we,
+    input logic             [   NB_W-1:0]               job_nb
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -253,6 +268,27 @@ module imb_formal_core_mirror_sva
     oldest_live && !core_decision_token_valid_o
     |-> (age_q <= AGE_W'(store_job_cycles_i[oldest.bank])));
 
+  // an idle core holds nothing of its last job but data
+  a_idle_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_idle
+    |-> sched_idle && !sched_history_valid && !sched_core_valid_s1 && !valid_s2_q && !valid_s3_q
+        && !valid_s4_q && !cn_valid_s3 && !cn_valid_s4 && !verdict_valid && !init_wr_valid_q
+        && !conf_start_valid && !core_decision_token_valid_o);
+
+  // posterior held from the verdict to the token
+  logic [NB_MAX-1:0] code_columns;
+
+  always_comb begin
+    for (int col = 0; col < NB_MAX; col++) begin
+      code_columns[col] = (NB_W'(col) < job_nb);
+    end
+  end
+
+  a_post_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_hold |-> ((post_we & code_columns) == '0));
+
 endmodule
 
 module imb_formal_store_mirror_sva
@@ -328,9 +364,20 @@ endmodule
 
 bind imb_decision imb_formal_decision_mirror_sva u_formal_decision_mirror_sva (.*);
 
+// SCHED_IDLE is the first state of the scheduler
 bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
     .*,
-    .post_q(u_posterior.post_q)
+    .post_q(u_posterior.post_q),
+    .core_idle(state_q == CORE_IDLE),
+    .sched_idle(u_scheduler.state_q == 2'd0),
+    .sched_history_valid(|u_scheduler.history_valid_q),
+    .cn_valid_s3(u_cn_array.cn_valid_s3_q),
+    .cn_valid_s4(u_cn_array.cn_valid_s4_q),
+    .verdict_valid(u_convergence.verdict_valid_q),
+    .conf_start_valid(conf_start_q.valid),
+    .core_hold((state_q == CORE_FINISH) || ((state_q == CORE_TOKEN) && (token_q.status == STATUS_DECODED))),
+    .post_we(u_posterior.post_we),
+    .job_nb(job_cfg.geometry.nb)
 );
 
 bind imb_code_store imb_formal_store_mirror_sva u_formal_store_mirror_sva (
