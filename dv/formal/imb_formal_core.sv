@@ -545,6 +545,8 @@ module imb_formal_core
                                && !core_decision_token_valid));
         // posterior held from the verdict to the token
         assert (!core_hold || ((u_core.u_posterior.post_we & code_columns) == '0));
+        // a pass abandoned by a timeout never ends as the next pass starts
+        assert (!(core_conf_start.valid && conf_core_result.valid));
       end
     end
 

@@ -130,10 +130,11 @@ module imb_formal_core_mirror_sva
     input logic                                         cn_valid_s4,
     input logic                                         verdict_valid,
     input logic                                         init_wr_valid_q,
-    input logic                                         conf_start_valid,
     input logic                                         core_hold,
     input logic             [ NB_MAX-1:0]               post_we,
-    input logic             [   NB_W-1:0]               job_nb
+    input logic             [   NB_W-1:0]               job_nb,
+    input conf_start_t                                  core_conf_start_o,
+    input conf_result_t                                 conf_core_result_i
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -274,7 +275,7 @@ module imb_formal_core_mirror_sva
     core_idle
     |-> sched_idle && !sched_history_valid && !sched_core_valid_s1 && !valid_s2_q && !valid_s3_q
         && !valid_s4_q && !cn_valid_s3 && !cn_valid_s4 && !verdict_valid && !init_wr_valid_q
-        && !conf_start_valid && !core_decision_token_valid_o);
+        && !core_conf_start_o.valid && !core_decision_token_valid_o);
 
   // posterior held from the verdict to the token
   logic [NB_MAX-1:0] code_columns;
@@ -288,6 +289,11 @@ module imb_formal_core_mirror_sva
   a_post_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_hold |-> ((post_we & code_columns) == '0));
+
+  // a pass abandoned by a timeout never ends as the next pass starts
+  a_conf_result_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(core_conf_start_o.valid && conf_core_result_i.valid));
 
 endmodule
 
@@ -374,7 +380,6 @@ bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
     .cn_valid_s3(u_cn_array.cn_valid_s3_q),
     .cn_valid_s4(u_cn_array.cn_valid_s4_q),
     .verdict_valid(u_convergence.verdict_valid_q),
-    .conf_start_valid(conf_start_q.valid),
     .core_hold((state_q == CORE_FINISH) || ((state_q == CORE_TOKEN) && (token_q.status == STATUS_DECODED))),
     .post_we(u_posterior.post_we),
     .job_nb(job_cfg.geometry.nb)
