@@ -9,7 +9,9 @@ module imb_formal_core
     parameter bit READY_ALWAYS = 1'b0,
     // 1 adds the bounded progress check to the job order property
     parameter bit PROGRESS = 1'b1,
-    parameter int unsigned TEST_Z = 3
+    parameter int unsigned TEST_Z = 3,
+    // 1 starts the window alternation at either window
+    parameter bit WINDOW_FIRST_FREE = 1'b0
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -249,7 +251,7 @@ module imb_formal_core
     end
   end
 
-  // The bounded proof starts the alternation at either window, so that its
+  // A bounded proof starts the alternation at either window, so that its
   // first job also reads and releases window 1.
   logic window_first;
   logic window_first_q;
@@ -264,7 +266,7 @@ module imb_formal_core
     end
   end
 
-  assign window_first = (PROPERTY == PROPERTY_CONVERGED) && window_first_i;
+  assign window_first = WINDOW_FIRST_FREE && window_first_i;
 
   always_comb begin
     if (ingest_core_desc_valid_i) begin
