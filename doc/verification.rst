@@ -212,14 +212,19 @@ lists the assumptions of each harness.
      - while a bank has a job bound and not yet released, none of its fields changes and no table row of it is
        written
      - full proof (abc pdr)
+   * - ``core_idle``
+     - an idle core holds nothing of its last job but data, and the posterior is not written from the verdict to a
+       decoded token
+     - full proof (abc pdr)
    * - ``converged``
      - a decoded token with converged set is presented only when the hard decision reproduces the syndrome
-     - bounded, depth 36, which covers one whole job of the fixed test code
+     - full proof (abc pdr) on a fixed test code at Z 3, bounded at depth 50 (one whole job) at Z 2 and 4
    * - ``latency``
      - a token follows the hand-off within the job bound J with no output backpressure
-     - full proof (abc pdr) on a fixed test code with an iteration cap of 2
+     - full proof (abc pdr) on a fixed test code at Z 2, 3 and 4 with an iteration cap of 2
 
-Every proof passed when last run, in about two minutes with five proofs in parallel.
+Every proof passed when last run. ``make -j5 formal`` took 21.5 minutes on a loaded machine, and the full convergence
+proof sets its length.
 
 Coverage
 --------
