@@ -523,7 +523,8 @@ module imb_formal_core
     logic [NB_MAX-1:0] code_columns;
 
     // The front end does not resolve an enum member through a hierarchical
-    // name, so the states are compared by their encoding (idle 0, finish 3, token 5).
+    // name, so states are compared by their encoding (core idle 0, finish 3 and
+    // token 5, scheduler idle 0).
     assign core_idle = (u_core.state_q == 3'd0);
     assign core_hold = (u_core.state_q == 3'd3)
                        || ((u_core.state_q == 3'd5) && (u_core.token_q.status == STATUS_DECODED));
