@@ -61,6 +61,17 @@ $(FORMAL_PROOFS:%=formal-%): formal-%: dv/formal/%.sby
 	mkdir -p $(BUILD)/formal
 	sby -f --prefix $(BUILD)/formal/$* $<
 
+# longer proofs, outside ci for their run time
+FORMAL_EXTRA := $(basename $(notdir $(wildcard dv/formal/extra/*.sby)))
+
+.PHONY: formal-extra $(FORMAL_EXTRA:%=formal-extra-%)
+
+formal-extra: $(FORMAL_EXTRA:%=formal-extra-%)
+
+$(FORMAL_EXTRA:%=formal-extra-%): formal-extra-%: dv/formal/extra/%.sby
+	mkdir -p $(BUILD)/formal-extra
+	sby -f --prefix $(BUILD)/formal-extra/$* $<
+
 # full-size synthesis at the slow corner: netlist, area and timing reports
 synth:
 	mkdir -p $(BUILD)/synth
