@@ -218,7 +218,8 @@ lists the assumptions of each harness.
      - full proof (abc pdr)
    * - ``converged``
      - a decoded token with converged set is presented only when the hard decision reproduces the syndrome
-     - full proof (abc pdr) on a fixed test code at Z 3, bounded at depth 50 (one whole job) at Z 2 and 4
+     - full proof (abc pdr) on a fixed test code at Z 3, bounded at depth 50 (one whole job) at Z 2 and 4; the full
+       proofs at Z 2 and 4 run in ``make formal-extra``, outside CI
    * - ``latency``
      - a token follows the hand-off within the job bound J with no output backpressure
      - full proof (abc pdr) on a fixed test code at Z 2, 3 and 4 with an iteration cap of 2
