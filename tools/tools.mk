@@ -20,3 +20,21 @@ SYNTH_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
              $(IHP_REF)/sg13g2_sram/lef/RM_IHPSG13_1P_64x64_c2_bm_bist.lef
 SYNTH_CMD = gatesyn --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
             --sdc syn/imb_top.sdc -D IMB_SRAM_MACROS --same-polarity --threads $(shell nproc)
+
+# layout build: synthesis for the layout flow, with the stage files that guide the equivalence checker
+PNR_CORES ?= 5
+LAYOUT_SYNTH_CMD = gatesyn --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
+                   --sdc syn/imb_top.sdc -D IMB_SRAM_MACROS --same-polarity --threads $(PNR_CORES)
+
+# place and route: the stock OpenROAD flow, run by laypnr
+PNR_EXE = $(shell command -v laypnr)
+PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+
+# equivalence of the routed netlist against the RTL, macros compared at their pins
+EQUIV_REF_CMD = gatesyn ref --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) -D IMB_SRAM_MACROS
+EQUIV_JOB = tools/equivalence.yaml
+EQUIV_CMD = eqcheck --config
+
+# gate-level runs: the kit's cell models without their timing
+IMB_SIM_NETLIST_OPTIONS ?= -nospecify
+export IMB_SIM_NETLIST_OPTIONS
