@@ -108,7 +108,8 @@ def sva_lists():
 
 
 def file_lists(size, extra):
-    return [RTL_LISTS[size]] + sva_lists() + list(extra) + [TB_LIST]
+    checkers = [] if size == "netlist" else sva_lists()
+    return [RTL_LISTS[size]] + checkers + list(extra) + [TB_LIST]
 
 
 def run(command, log, timeout, cwd=ROOT):
@@ -188,13 +189,15 @@ def verilator_command(binary, test, seed, build, coverage, label):
     return command
 
 
-def sim_command(template, filelist, test, seed, folder):
+def sim_command(template, filelist, test, seed, folder, size="full"):
     options = ""
     if test.name == "random_init":
         options = os.environ["IMB_SIM_RANDOM_INIT"].replace("{seed}", str(seed))
     plusargs = " ".join(shlex.quote(arg) for arg in test_plusargs(test, seed))
     text = template.replace("{filelist}", shlex.quote(str(filelist)))
     text = text.replace("{top}", test.unit[1] if test.unit else TOP).replace("{seed}", str(seed)).replace("{build}", shlex.quote(str(folder)))
+    if size == "netlist":
+        options = (options + " " + os.environ.get("IMB_SIM_NETLIST_OPTIONS", "")).strip()
     if "{options}" in text:
         text = text.replace("{options}", options)
     elif options:
@@ -225,6 +228,7 @@ def main():
     parser.add_argument("--verilator-size", default="small",
                         help="builds the Verilator runs may use: small, full or both")
     parser.add_argument("--filelist", action="append", default=[], help="extra file list, before the testbench")
+    parser.add_argument("--netlist", help="file list of a gate-level netlist, run in the simulator in place of the RTL and checkers")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--known-issues", default=str(ROOT / KNOWN_ISSUES),
@@ -240,6 +244,11 @@ def main():
     simulators = [name.strip() for name in args.sim.split(",") if name.strip()]
     verilator_sizes = [name.strip() for name in args.verilator_size.split(",") if name.strip()]
     known = read_known_issues(Path(args.known_issues))
+    sim_size = "netlist" if args.netlist else "full"
+    if args.netlist and "verilator" in simulators:
+        parser.error("--netlist runs in the event-driven simulator only (--sim sim)")
+    if args.netlist:
+        RTL_LISTS["netlist"] = args.netlist
 
     tests = [Test(name, size) for name, size in TESTS]
     tests += [Test(name, "small", unit=(filelist, top)) for name, filelist, top in UNIT_TESTS]
@@ -297,7 +306,7 @@ def main():
                 if test.unit:
                     runs.append(("sim", "full", test, write_unit_filelist(build, test)))
                 else:
-                    runs.append(("sim", "full", test, write_sim_filelist(build, "full", args.filelist)))
+                    runs.append(("sim", sim_size, test, write_sim_filelist(build, sim_size, args.filelist)))
         else:
             parser.error(f"unknown simulator {simulator}")
 
@@ -318,7 +327,7 @@ def main():
         if simulator == "verilator":
             command = verilator_command(target, test, args.seed, build, args.coverage, f"{test.name}-{simulator}")
         else:
-            command = sim_command(os.environ["IMB_SIM_CMD"], target, test, args.seed, build / "logs")
+            command = sim_command(os.environ["IMB_SIM_CMD"], target, test, args.seed, build / "logs", size)
         code, seconds = run(command, log, args.timeout)
         return label, test, passed(code, log, bool(test.unit)), seconds, log
 

@@ -21,9 +21,11 @@ module tb_port_sva
   assert property (@(posedge clk_i) !rst_ni |-> !s_axis_tready_i && !m_axis_tvalid_i && !pready_i)
   else tb_pkg::tb_error("port: a handshake signal is high in reset");
 
+  // every control output is known from the end of reset on, also in a netlist started from x
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({s_axis_tready_i, m_axis_tvalid_i, pready_i, irq_i}))
-  else tb_pkg::tb_error("port: unknown value on a control output");
+    !$isunknown({s_axis_tready_i, m_axis_tvalid_i, pready_i, pslverr_i, irq_i, m_axis_tlast_i}))
+  else tb_pkg::tb_error($sformatf("port: unknown value on a control output (tready %b tvalid %b pready %b pslverr %b irq %b tlast %b)",
+                                  s_axis_tready_i, m_axis_tvalid_i, pready_i, pslverr_i, irq_i, m_axis_tlast_i));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i && pready_i |-> !$isunknown(pslverr_i))
   else tb_pkg::tb_error("port: PSLVERR unknown in the access phase");

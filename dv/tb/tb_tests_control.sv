@@ -351,6 +351,7 @@ module tb_tests_control
   bit expiry_forced = 1'b0;
   int unsigned forced_window = 0;
 
+`ifndef IMB_NETLIST
   always @(posedge tb_top.clk) begin
     if (tb_top.rst_n && tb_top.u_dut.core_decision_token_valid && tb_top.u_dut.decision_core_token_ready) begin
       tokens_seen++;
@@ -366,6 +367,12 @@ module tb_tests_control
     expiry_forced = 1'b1;
     force tb_top.u_dut.decision_core_expired = WINDOWS'(1) << window;
   endtask
+`else
+  // a netlist has no internal level to force
+  task automatic expire_window(input int unsigned window);
+    tb_error("timeout: the expiry force needs the RTL");
+  endtask
+`endif
 
   task automatic test_timeout();
     tb_code code;
