@@ -1,0 +1,17 @@
+# worst setup and hold slack of each corner, for the sign-off check
+set slack_report $::env(REPORTS_DIR)/6_corner_slack.rpt
+file delete $slack_report
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    set handle [open $slack_report a]
+    puts $handle "corner $corner $delay"
+    close $handle
+    report_checks -path_delay $delay -corner $corner -format slack_only >> $slack_report
+  }
+}
+
+# open or broken wires of every signal net
+set wiring_faults [check_wiring]
+set handle [open $slack_report a]
+puts $handle "wiring faults $wiring_faults"
+close $handle
