@@ -10,6 +10,7 @@ LINT_WAIVERS := rtl/imb_lint.vlt
 VECTORS := $(BUILD)/vectors
 
 .PHONY: all ci lint elab test model-test vectors sim-test mutants formal coverage synth compare clean
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equivalence pnr-gates
 
 all: lint elab test
 
@@ -66,6 +67,70 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD) -o $(BUILD)/synth/imb_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || (tail -n 20 $(BUILD)/synth/synth.log; exit 1)
 	tail -n 40 $(BUILD)/synth/synth.log
+
+# layout build: synthesis, place and route, report checks, equivalence and a gate-level test
+LAYOUT := $(abspath $(BUILD))/layout
+LAYOUT_F := rtl/imb_layout.f
+LAYOUT_NETLIST := $(LAYOUT)/synth/imb_top.v
+LAYOUT_FLOW_ARGS = DESIGN_CONFIG=$(CURDIR)/syn/layout/config.mk WORK_HOME=$(LAYOUT)/flow \
+                   SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST)
+LAYOUT_RESULTS = $(LAYOUT)/flow/results/ihp-sg13g2/imb_layout/base
+LAYOUT_ROUTED = $(LAYOUT_RESULTS)/6_final.v
+EQUIVALENCE := $(LAYOUT)/equivalence
+IHP_CELLS = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+GATE_MODELS = $(IHP_CELLS)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+              $(IHP_CELLS)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+              $(IHP_CELLS)/sg13g2_sram/verilog/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
+              $(IHP_CELLS)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
+GATE_TEST ?= replay_random_hgp
+
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-layout
+	$(MAKE) --no-print-directory pnr-check
+	$(MAKE) --no-print-directory pnr-equivalence
+	$(MAKE) --no-print-directory pnr-gates
+
+pnr-synth:
+	rm -rf $(LAYOUT)/synth
+	mkdir -p $(LAYOUT)/synth
+	$(LAYOUT_SYNTH_CMD) --stages $(LAYOUT)/synth/stages -o $(LAYOUT_NETLIST) -f $(LAYOUT_F) \
+	  > $(LAYOUT)/synth/synth.log 2>&1 || (tail -n 20 $(LAYOUT)/synth/synth.log; exit 1)
+	tail -n 8 $(LAYOUT)/synth/synth.log
+
+# stale reports must never be read, so the flow starts from an empty folder
+pnr-layout:
+	test -n "$(FLOW_HOME)" && test -n "$(PDK_ROOT)" && test -n "$(PNR_EXE)"
+	test -s $(LAYOUT_NETLIST)
+	rm -rf $(LAYOUT)/flow
+	mkdir -p $(LAYOUT)/flow
+	cd $(LAYOUT)/flow && $(PNR_FLOW_CMD) $(LAYOUT_FLOW_ARGS) > flow.log 2>&1 || (tail -n 40 flow.log; exit 1)
+
+pnr-check:
+	$(PYTHON) -B syn/layout/check_reports.py $(LAYOUT)/flow
+
+# the checker refuses inputs in its working folder, so they go one folder below
+pnr-equivalence:
+	rm -rf $(EQUIVALENCE)
+	mkdir -p $(EQUIVALENCE)/in
+	cp $(LAYOUT_ROUTED) $(EQUIVALENCE)/in/net.v
+	cp -r $(LAYOUT)/synth/stages $(EQUIVALENCE)/in/stages
+	$(EQUIV_REF_CMD) --findings $(EQUIVALENCE)/in/findings.txt -o $(EQUIVALENCE)/in/ref.v -f $(LAYOUT_F) \
+	  > $(EQUIVALENCE)/ref.log 2>&1 || (cat $(EQUIVALENCE)/ref.log; exit 1)
+	libs=$$(printf "'%s', " $(SYNTH_LIBS)); sed -e "s|@LIBERTY@|$${libs%, }|" -e "s|@THREADS@|$(PNR_CORES)|" \
+	  $(EQUIV_JOB) > $(EQUIVALENCE)/job.yaml
+	cd $$(realpath $(EQUIVALENCE)) && $(EQUIV_CMD) job.yaml > run.log 2>&1; code=$$?; tail -n 20 run.log; exit $$code
+
+# the synthesized and the routed netlist, each from an unknown state
+pnr-gates: vectors
+	mkdir -p $(LAYOUT)/gates
+	for netlist in $(LAYOUT_NETLIST) $(LAYOUT_ROUTED); do \
+	  name=$$(basename $$netlist .v); \
+	  printf '%s\n' +define+IMB_LAYOUT +define+IMB_NETLIST +define+FUNCTIONAL rtl/imb_pkg.sv $$netlist $(GATE_MODELS) \
+	    > $(LAYOUT)/gates/$$name.f; \
+	  $(PYTHON) dv/run_tests.py --build $(LAYOUT)/gates/$$name --vectors $(VECTORS) --tests $(GATE_TEST) --sim sim \
+	    --netlist $(LAYOUT)/gates/$$name.f --jobs 1 --timeout 3600 || exit 1; \
+	done
 
 # fixed-point against floating-point comparison of the decoder
 compare:
