@@ -41,8 +41,8 @@ Units
      - ``imb_code_store``, ``imb_commit_check``
      - two configuration banks, commit check, bank drain tracking, re-sync copy, LLR and support tables
    * - syndrome ingest
-     - ``imb_ingest``
-     - stream framing and errors, detector formation, two window buffers, bank binding, admission rule
+     - ``imb_ingest``, ``imb_ingest_slice``
+     - input slice, stream framing and errors, detector formation, two window buffers, bank binding, admission rule
    * - decoder core
      - ``imb_core``
      - job intake, posterior initialization, pipeline control, result tokens, timeouts
@@ -95,6 +95,10 @@ one block-column per cycle, runs iterations until convergence or the iteration c
 hands one result token to the decision unit. The window is released in the cycle the decision unit takes the token.
 The decision unit forms the decision beat and writes it to the output FIFO, and the statistics count it when it
 leaves on ``m_axis``.
+
+The slice (``imb_ingest_slice``) registers TREADY from its occupancy after the current cycle and from the code
+store's configured flag. TREADY therefore first rises in the cycle after ``STATUS.configured`` is set. The framing
+logic of ingest sees only the registered head entry, and its take signal returns to the slice as a ready.
 
 Number formats
 --------------
@@ -268,11 +272,19 @@ Area budget
 -----------
 
 The full-size design was synthesized with the SRAM macros at the slow corner (1.08 V, 125 C) of SG13G2 against the
-64 MHz clock (``make synth``). Synthesis reports 1,086,651 cells, 53,842 of them registers, and an area of 13.79 mm2,
-and estimates that the clock is met with 0.08 ns to spare after layout effects. The latest path runs from the APB
-address to the read data. Separate synthesis runs of the units put the posterior unit with the shifter network at
-about 616,000 cells and the check-node array at about 311,000, so the instance is far larger than the planning
-figure of 400,000 cells, although its area is within the planned 10 to 15 mm2. No layout has been run.
+64 MHz clock (``make synth``). Synthesis reports 1,087,641 cells, 53,841 of them registers, and an area of 13.81 mm2,
+and estimates that the clock is met with 0.12 ns to spare after layout effects. The latest path lies in the decoder
+core. It starts at the bank bit of the current job (``job_q``), selects the bank's row configuration for the
+write-back stage, matches the slot columns, adds the steered message to the posterior with saturation and ends at the
+sign-flip test of the convergence verdict (``verdict_converged_q``). The latest path from an input port runs from the
+APB address to a configuration field of the code store, with 0.86 ns to spare, and the latest path to an output port
+ends at ``s_axis_tready_o``, with 0.18 ns to spare. The APB read data is registered, so the only path from an input to
+an output in the same cycle is the one to ``s_axis_tready_o``. The same report also times the netlist at an ideal
+clock with wire loads by fan-out alone, and there the path from the layer index of the second pipeline stage into the
+check-node array misses the clock by 3.08 ns, so only layout timing can confirm the estimate. Separate synthesis runs
+of the units put the posterior unit with the shifter network at about 616,000 cells and the check-node array at about
+311,000, so the instance is far larger than the planning figure of 400,000 cells, although its area is within the
+planned 10 to 15 mm2. No layout has been run.
 
 Latency budget
 --------------
