@@ -90,9 +90,14 @@ def main():
 
         finish_path = logs / "6_report.json"
         finish = metrics(finish_path)
-        for name in ("finish__design__instance__count", "finish__design__instance__area",
-                     "finish__design__instance__utilization"):
-            figures.append(f"{name}: {metric(finish, name, finish_path)}")
+        cells = metric(finish, "finish__design__instance__count__stdcell", finish_path)
+        macros = metric(finish, "finish__design__instance__count__macros", finish_path)
+        area = metric(finish, "finish__design__instance__area", finish_path)
+        core = metric(finish, "finish__design__core__area", finish_path)
+        utilization = metric(finish, "finish__design__instance__utilization", finish_path)
+        figures.append(f"standard cells: {cells}, macros: {macros}")
+        figures.append(f"cell area: {area / 1e6:.3f} mm2 in a core of {core / 1e6:.3f} mm2, "
+                       f"utilization {100 * utilization:.1f}%")
     except Miss as error:
         misses.append(str(error))
 

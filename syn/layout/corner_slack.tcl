@@ -6,7 +6,7 @@ foreach corner $::env(CORNERS) {
     set handle [open $slack_report a]
     puts $handle "corner $corner $delay"
     close $handle
-    report_checks -path_delay $delay -corner $corner -format slack_only >> $slack_report
+    report_checks -path_delay $delay -corner $corner -format slack_only -digits 3 >> $slack_report
   }
 }
 
