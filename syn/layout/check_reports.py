@@ -34,6 +34,8 @@ def corner_slacks(path):
             slacks.setdefault(key, [])
         elif fields[0] == "wiring" and len(fields) == 3 and fields[2].isdigit():
             slacks["wiring"] = int(fields[2])
+        elif fields[:4] == ["recovery", "and", "removal", "checks"] and len(fields) == 5:
+            slacks["recovery"] = fields[4]
         elif key and len(fields) == 2 and re.fullmatch(r"-?\d+(\.\d+)?", fields[1]):
             slacks[key].append(float(fields[1]))
         else:
@@ -66,6 +68,8 @@ def main():
     try:
         slack_path = reports / "6_corner_slack.rpt"
         slacks = corner_slacks(slack_path)
+        if slacks.get("recovery") != "1":
+            raise Miss(f"{slack_path.name}: recovery and removal checks were not on at sign-off")
         for corner in CORNERS:
             for delay, check in (("max", "setup"), ("min", "hold")):
                 values = slacks.get((corner, delay))

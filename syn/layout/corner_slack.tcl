@@ -1,6 +1,8 @@
 # worst setup and hold slack of each corner, for the sign-off check
 set slack_report $::env(REPORTS_DIR)/6_corner_slack.rpt
-file delete $slack_report
+set handle [open $slack_report w]
+puts $handle "recovery and removal checks $::sta_recovery_removal_checks_enabled"
+close $handle
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     set handle [open $slack_report a]
