@@ -29,9 +29,10 @@ PNR_CORES ?= 5
 LAYOUT_SYNTH_CMD = gatesyn --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
                    --sdc syn/imb_top.sdc -D IMB_SRAM_MACROS --same-polarity --threads $(PNR_CORES)
 
-# place and route: the stock OpenROAD flow, run by laypnr
+# place and route: the stock OpenROAD flow, run by laypnr, with its wiring check after routing
 PNR_EXE = $(shell command -v laypnr)
-PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES)
+PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+               POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/wiring_check.tcl
 
 # equivalence of the routed netlist against the RTL, macros compared at their pins
 EQUIV_REF_CMD = gatesyn ref --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) -D IMB_SRAM_MACROS
