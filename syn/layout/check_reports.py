@@ -32,8 +32,6 @@ def corner_slacks(path):
         if fields[0] == "corner" and len(fields) == 3 and fields[2] in ("max", "min"):
             key = (fields[1], fields[2])
             slacks.setdefault(key, [])
-        elif fields[0] == "wiring" and len(fields) == 3 and fields[2].isdigit():
-            slacks["wiring"] = int(fields[2])
         elif fields[:4] == ["recovery", "and", "removal", "checks"] and len(fields) == 5:
             slacks["recovery"] = fields[4]
         elif key and len(fields) == 2 and re.fullmatch(r"-?\d+(\.\d+)?", fields[1]):
@@ -79,11 +77,15 @@ def main():
                 figures.append(f"{check} slack at {corner}: {worst:.3f} ns")
                 if worst < 0:
                     misses.append(f"negative {check} slack at the {corner} corner: {worst:.3f} ns")
-        if "wiring" not in slacks:
-            raise Miss(f"{slack_path.name}: no wiring fault count")
-        figures.append(f"wiring faults: {slacks['wiring']}")
-        if slacks["wiring"]:
-            misses.append(f"{slacks['wiring']} wiring faults (open or broken nets)")
+        wiring_path = reports / "5_wiring.rpt"
+        lines = read(wiring_path).split("\n")
+        found = re.fullmatch(r"wiring faults (\d+)", lines[0].strip())
+        if not found or any(line.strip() for line in lines[1:]):
+            raise Miss(f"{wiring_path.name}: unparsed report")
+        faults = int(found.group(1))
+        figures.append(f"open or broken signal wires: {faults}")
+        if faults:
+            misses.append(f"{faults} open or broken signal wires")
 
         route_path = logs / "5_2_route.json"
         route = metrics(route_path)

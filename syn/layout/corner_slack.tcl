@@ -11,9 +11,3 @@ foreach corner $::env(CORNERS) {
     report_checks -path_delay $delay -corner $corner -format slack_only -digits 3 >> $slack_report
   }
 }
-
-# open or broken wires of every signal net
-set wiring_faults [check_wiring]
-set handle [open $slack_report a]
-puts $handle "wiring faults $wiring_faults"
-close $handle
