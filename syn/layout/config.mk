@@ -31,11 +31,12 @@ export MACRO_PLACE_HALO = 20 20
 export MACRO_PLACEMENT_TCL = $(LAYOUT_DIR)/macros.tcl
 export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
 
-# the reset is buffered only by repair_design after global placement; the setting is kept
-# in the database, so it is set again before that step
+# the reset is buffered only by repair_design after global placement; write_sdc keeps the
+# setting, so it is set back before the floorplan's constraints are written for later steps
 export PRE_FLOORPLAN_TCL = $(LAYOUT_DIR)/data_pins_only.tcl
+export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/time_all_pins.tcl
 export PRE_GLOBAL_PLACE_TCL = $(LAYOUT_DIR)/data_pins_only.tcl
-export PRE_RESIZE_TCL = $(LAYOUT_DIR)/time_all_pins.tcl
+export POST_GLOBAL_PLACE_TCL = $(LAYOUT_DIR)/time_all_pins.tcl
 
 # per-corner slack and wiring faults for the sign-off check
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/corner_slack.tcl
