@@ -114,10 +114,11 @@ Testbenches
 The top-level testbench (dv/tb) drives APB with a bus-functional master, the syndrome stream with an aggregator model
 that inserts random gaps, and takes decisions with a factory-sequencer model that applies random or scripted
 backpressure. A scoreboard compares every decision beat bit for bit and in order, and a cycle watchdog fails a test
-that stops making progress. A port monitor checks the wait states of every APB access against the interface
-specification in every test. In the port tests it also checks that no output moves between clock edges and that
-``s_axis_tready_o`` agrees with some occupancy of the two-entry input slice. The same testbench runs in the event-driven simulator and in Verilator. Two unit
-testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their own.
+that stops making progress. In every test a port monitor checks the wait states of every APB access against the
+interface specification, that no output moves between clock edges, and that ``s_axis_tready_o`` agrees with some
+occupancy of the two-entry input slice. The same testbench runs in the event-driven simulator and in Verilator. Two
+unit testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their
+own.
 
 .. list-table:: Tests run by ``make test``
    :header-rows: 1
@@ -127,8 +128,9 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
    * - ``replay_*``
      - one per model vector file: zero syndrome, trapping set, threshold equal and one below, outcome map, zero
        logicals, code switch with a job in flight, framing errors at one and eight rounds, commit errors, register
-       map with unmapped and misaligned reads refused, random jobs on bb144, bb90_r2 and hgp16, convergence at iterations 1 to 6, self-hazard codes of one and
-       two block-rows, small codes, full size, and the check-only sweep at caps 1 and 2
+       map with unmapped and misaligned reads refused, random jobs on bb144, bb90_r2 and hgp16, convergence at
+       iterations 1 to 6, self-hazard codes of one and two block-rows, small codes, full size, the check-only sweep
+       at caps 1 and 2, and the jobs of the timing tests under both of their banks
    * - ``smoke``
      - random traffic, gaps and backpressure, a code switch, statistics, histogram and interrupts
    * - ``random_init``
@@ -156,8 +158,20 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
    * - ``table_access``
      - APB table access during decoding waits and returns the right data
    * - ``timeout``
-     - expiry while decoding, swept across the end of the job, and while queued (the expired level is forced at the
-       top level, see the known issues)
+     - deadlines from 0 to past the latency of a zero-syndrome, a converging and a non-converging job of the
+       model. Each job times out below one deadline and gets the model's decision from it on, that deadline lies
+       the same number of cycles below the latency for all three jobs, and a timeout leaves within 8 cycles of the
+       expiry. The output FIFO is then filled before the job closes and the decision stream opened at delays
+       through the job, where a delay of r cycles lowers that deadline by r + 1, and deadline 0 expires while the
+       FIFO is full
+   * - ``timing_covers``
+     - every pair of model jobs back to back under two banks, a frame-error job right after each decoded job, a
+       job stopped by its deadline at 40 points with the next job queued, a deadline expiring while the output
+       FIFO is full, and a statistics clear in the cycle a decision leaves and one cycle before it, with the
+       counters read back (the first decision lost, the second counted)
+   * - ``bank_switch``
+     - the first beat of a job taken by ingest one cycle before, in and one cycle after the cycle in which a
+       commit switches banks, the decision that of the old, old and new bank
    * - ``port_burst``, ``port_toggle``
      - beats back to back through whole jobs at one beat per cycle, and TVALID low between beats with every beat
        accepted in the cycle it is presented
@@ -170,17 +184,18 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
    * - ``port_rule_a``
      - rule a with both windows taken, the new job's first beat waits in the slice
    * - ``port_flush``
-     - flush with a last beat held in the slice, which is then dropped from idle or starts a job closed by rule d
+     - flush with a last beat held in the slice at one and two rounds, which is then dropped under the discard rule
    * - ``port_reset``
      - resets with beats held in the slice, no decision from them before or after the reset
    * - ``port_first_cycle``
-     - an APB read or write and a beat in the first cycle after reset
+     - an APB read or write and a beat in the first cycle after reset, the beat waiting until TREADY rises
+       MB_MAX + 6 cycles after the first commit write, in the cycle after STATUS.configured first reads 1
    * - ``apb_waits``
      - reset values, read data and wait states of every register group, tables idle and while decoding, reads right
        behind commit, snapshot, clear and flush
    * - ``apb_errors``
-     - PSLVERR, read data and wait states of unmapped, misaligned and read-only accesses, and of accesses while a
-       commit is busy
+     - PSLVERR, read data and wait states of unmapped, misaligned and read-only accesses, of accesses while a
+       commit is busy, and of a configuration write, a table write and a second commit right behind a commit
    * - ``unit_shifter``
      - every lifting size and shift, forward and inverse, lanes above Z zero, the stage-2 register
    * - ``unit_cn_array``
@@ -213,6 +228,10 @@ equivalent to the design by a SymbiYosys miter with k-induction (dv/mutants/equi
 the two core rows at the reduced build only. No row is waived. Two rows first survived and led to test changes: a
 register-read compare that let unknown bits pass (M17), and a deadline expiry that no test reached at the ports
 (M20).
+
+After the ``timeout`` test moved from a forced expiry to port stimulus, rows M10, M20 and M25 were rerun with the
+planted-fault runner and killed, and each row that names ``timeout`` was also run against that test alone. It kills
+M10, M20, M24 and M25, and M11 and M30 survive it as equivalent rows.
 
 Formal proofs
 -------------
@@ -249,11 +268,11 @@ Every proof passed when last run, in about two minutes with five proofs in paral
 Coverage
 --------
 
-``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage,
-merges the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its
-reason) and fails below 90%. When last measured it gave 99.7% of lines (789 of 791) and 97.6% of branches (539 of
-552). An earlier run with the full-size build added (``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the
-statistics clear was tested.
+``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage, merges
+the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its reason) and
+fails below 90%. When last measured it gave 100% of lines (801 of 801) and 98.9% of branches (562 of 568), and 34 of
+the 35 cover properties of the checkers were hit. An earlier run with the full-size build added
+(``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the statistics clear was tested.
 
 Not yet run
 -----------

@@ -13,13 +13,12 @@ module tb_tests_ports
   localparam int unsigned WAIT_ANY = 1000;
   localparam int unsigned LLR_END = REG_CFG_LLR_BASE + 64 * NB_MAX;
   localparam int unsigned SUPPORT_END = REG_CFG_SUPPORT_BASE + 128 * NB_MAX;
-  localparam int unsigned FLOP_FIELDS_END = 'h400;
 
-  // the wait-state rule runs in every test, the other port checks in this file's tests only
+  // the port checks run in every test, the logs of beats and TREADY in this file's tests only
   bit check_ports = 1'b0;
 
-  // until the first commit TREADY may be low with an empty slice
-  bit configured = 1'b0;
+  // until TREADY first rises after reset it may be low with an empty slice
+  bit ready_seen = 1'b0;
 
   longint unsigned cycle = 0;
 
@@ -29,28 +28,29 @@ module tb_tests_ports
   longint unsigned last_setup_cycle = 0;
   longint unsigned setup_cycle = 0;
   longint unsigned reset_release_cycle = 0;
+  longint unsigned commit_write_cycle = 0;
   bit previous_reset_n = 1'b0;
 
-  // stream monitor: beats accepted at the port and TREADY of every cycle since the last clear
+  // beats accepted at the port and TREADY of every cycle since the last clear
   longint unsigned accept_cycles[$];
   bit ready_trace[$];
   longint unsigned trace_base = 0;
   logic [2:0] occupancy = 3'b001;
 
   function automatic bit in_table(input logic [APB_ADDR_W-1:0] addr);
+    if (addr[1:0] != 2'b00) return 1'b0;
     return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
   endfunction
 
-  // wait states the specification gives for an access, WAIT_ANY where it gives none
-  function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, output int unsigned low,
-                                     output int unsigned high);
-    low = 0;
-    high = WAIT_ANY;
-    if (addr < FLOP_FIELDS_END) begin
+  // wait states of an access, where a refused one waits as a local register below 0x100 and takes none above
+  function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, input bit refused,
+                                     output int unsigned low, output int unsigned high);
+    if (in_table(addr) && !refused) begin
+      low = 1;
+      high = WAIT_ANY;
+    end else begin
       low = (!write && addr < REG_CFG_GEOMETRY) ? 1 : 0;
       high = low;
-    end else if (in_table(addr)) begin
-      low = 1;
     end
   endfunction
 
@@ -68,13 +68,15 @@ module tb_tests_ports
         apb_waits = 0;
       end else if (tb_top.psel && tb_top.penable) begin
         if (tb_top.pready) begin
-          wait_range(tb_top.paddr, tb_top.pwrite, low, high);
+          wait_range(tb_top.paddr, tb_top.pwrite, tb_top.pslverr, low, high);
           kind = tb_top.pwrite ? "write" : "read";
           if (apb_waits < low || apb_waits > high)
             tb_error($sformatf("port: %s %h took %0d wait states, expected %0d to %0d", kind, tb_top.paddr,
                                apb_waits, low, high));
           last_waits = apb_waits;
           last_setup_cycle = setup_cycle;
+          if (tb_top.pwrite && tb_top.paddr == REG_CMD && tb_top.pwdata[0] && !tb_top.pslverr)
+            commit_write_cycle = cycle;
           apb_waits = 0;
         end else begin
           apb_waits++;
@@ -84,7 +86,7 @@ module tb_tests_ports
     previous_reset_n = tb_top.rst_n;
   end
 
-  // slice occupancy: bit n set when n beats may be held at the start of the cycle
+  // bit n of the occupancy is set when n beats may be held at the start of the cycle
   function automatic logic [2:0] next_occupancy(input logic [2:0] now, input bit accepted);
     logic [2:0] next;
     int unsigned count;
@@ -106,17 +108,17 @@ module tb_tests_ports
     accepted = tb_top.s_axis_tvalid && ready;
     if (!tb_top.rst_n) begin
       occupancy = 3'b001;
+      ready_seen = 1'b0;
     end else begin
       if (ready) now = occupancy & 3'b011;
-      else if (configured) now = occupancy & 3'b100;
+      else if (ready_seen) now = occupancy & 3'b100;
       else now = occupancy;
       if (now == '0) begin
-        if (check_ports)
-          tb_error($sformatf("port: TREADY %0d with %s beats in the slice", ready,
-                             ready ? "two" : "fewer than two"));
+        tb_error($sformatf("port: TREADY %0d with %s beats in the slice", ready, ready ? "two" : "fewer than two"));
         now = ready ? 3'b011 : 3'b100;
       end
       occupancy = next_occupancy(now, accepted);
+      if (ready) ready_seen = 1'b1;
     end
     if (check_ports) begin
       if (accepted && tb_top.rst_n) accept_cycles.push_back(cycle);
@@ -140,7 +142,7 @@ module tb_tests_ports
   end
 
   function automatic void check_outputs();
-    if (check_ports && edge_reset_n && tb_top.rst_n && outputs() !== edge_outputs)
+    if (edge_reset_n && tb_top.rst_n && outputs() !== edge_outputs)
       tb_error($sformatf("port: an output changed between clock edges, %h then %h", edge_outputs, outputs()));
   endfunction
 
@@ -219,17 +221,15 @@ module tb_tests_ports
     tb_stream::gap_max = 0;
     tb_top.u_scoreboard.clear_received();
     tb_lib::configure(code);
-    configured = 1'b1;
   endtask
 
   task automatic reset_block(input int unsigned hold);
     // called just after a rising edge, so a phase of 9 would land on the next edge
     tb_top.apply_reset(hold, rand_range(1, 8));
-    configured = 1'b0;
     tb_top.u_scoreboard.clear_received();
   endtask
 
-  // three block-rows of one round; rows 0 and 1 are equal, so stuck jobs never converge
+  // three block-rows of one round, with rows 0 and 1 equal so that stuck jobs never converge
   function automatic tb_code three_row_code();
     tb_code code;
     code = small_code(1);
@@ -243,7 +243,7 @@ module tb_tests_ports
     return code;
   endfunction
 
-  // back-to-back beats: with a window free every beat is accepted in the cycle after the one before
+  // back-to-back beats, each accepted in the cycle after the one before while a window is free
   task automatic test_burst();
     tb_code code;
     tb_job first;
@@ -269,7 +269,7 @@ module tb_tests_ports
     end
   endtask
 
-  // TVALID low between beats: no beat waits while the slice has room
+  // TVALID low between beats, and no beat waits while the slice has room
   task automatic test_toggle();
     tb_code code;
     tb_job job;
@@ -309,7 +309,7 @@ module tb_tests_ports
     if (total != 12) tb_error($sformatf("toggle: %0d decisions, expected 12", total));
   endtask
 
-  // ingest stops taking beats: exactly two more are accepted and TREADY stays low, nothing is lost
+  // once ingest stops taking beats exactly two more are accepted, TREADY stays low and nothing is lost
   task automatic test_slice_full();
     tb_code code;
     tb_job first;
@@ -381,7 +381,7 @@ module tb_tests_ports
     longint unsigned decided;
     longint unsigned released;
 
-    // one long job decoding; the next job's last beat waits, the beat behind it fills the slice
+    // a long job decoding, the next job's last beat waiting and the beat behind it filling the slice
     slack = 40;
     code = small_code(1);
     code.deadline = code.job_cycles() + slack;
@@ -429,9 +429,9 @@ module tb_tests_ports
     accepted = accept_cycles.size();
     tb_info($sformatf("admission: %0d beats accepted while the decision stream stalled", accepted));
 
-    // output FIFO, the decoder's finished result, the second window, then two beats in the slice
-    if (accepted != 14 && accepted != 13)
-      tb_error($sformatf("admission: %0d beats accepted during the stall, expected 13 or 14", accepted));
+    // four decisions in the output FIFO, the decoder's finished result in one window, a job in the other, then
+    // two beats in the slice
+    if (accepted != 14) tb_error($sformatf("admission: %0d beats accepted during the stall, expected 14", accepted));
     if (ready_at(cycle - 1) !== 1'b0) tb_error("admission: TREADY high after 2,000 stalled cycles");
     if (tb_top.u_scoreboard.received.size() != 0) tb_error("admission: a decision left during the stall");
     released = cycle;
@@ -455,7 +455,7 @@ module tb_tests_ports
     end
   endtask
 
-  // rule a with both windows taken: the open job closes and the new first beat waits in the slice
+  // rule a with both windows taken closes the open job, and the new first beat waits in the slice
   task automatic test_rule_a();
     tb_code code;
     tb_job first;
@@ -495,13 +495,12 @@ module tb_tests_ports
     end
   endtask
 
-  // flush while the admission rule holds a last beat: the beat is then taken from idle
+  // flush while the admission rule holds a last beat, which is then dropped under the discard rule
   task automatic test_flush_held();
     tb_code code;
     tb_job running;
     tb_job held;
     tb_job next;
-    tb_job restarted;
     int unsigned id;
     int unsigned tag;
     logic [31:0] value;
@@ -523,11 +522,7 @@ module tb_tests_ports
       tb_lib::expect_job(running);
       tb_expect::expect_beat(held.frame_error_beat(16'h0), BEAT_ALL);
 
-      // one round: the held beat has round index 0, starts a job from idle and closes on rule d
-      if (rounds == 1) begin
-        restarted = tb_lib::new_job(code, tag + 1, JOB_ZERO, held.outcome);
-        tb_expect::expect_beat(restarted.frame_error_beat(held.outcome), BEAT_ALL);
-      end
+      // the flush leaves ingest in discard, so the held beat is dropped even with round index 0
       clear_log();
       id = push_beats(running, 0, 2, 0);
       id = push_beats(held, 0, 2, 0);
@@ -539,7 +534,7 @@ module tb_tests_ports
       if (value[3]) tb_error($sformatf("flush held: STATUS %h right after the flush shows a job open", value));
       tb_lib::drain(3000);
       tb_lib::cycles(20);
-      tb_lib::check_reg(REG_IRQ_STATUS, (rounds == 1) ? 32'hC : 32'h4, 32'hC);
+      tb_lib::check_reg(REG_IRQ_STATUS, 32'h4, 32'hC);
       tb_lib::write_reg(REG_IRQ_STATUS, 32'h1F);
 
       // a good job after it, with the next tag
@@ -552,7 +547,7 @@ module tb_tests_ports
     end
   endtask
 
-  // reset with beats held in the slice: nothing of them leaves, before or after the reset
+  // reset with beats held in the slice, none of which yields a decision before or after the reset
   task automatic test_reset_held();
     tb_code code;
     tb_job running;
@@ -570,7 +565,7 @@ module tb_tests_ports
       next = tb_lib::new_job(code, 10 * round + 3, JOB_ZERO, 16'(rand32()));
       clear_log();
       if (round % 2 == 0) begin
-        // enable 0: the first two beats wait in the slice
+        // with enable 0 the first two beats wait in the slice
         tb_lib::set_enable(1'b0);
         id = push_beats(held, 0, 2, 0);
         id = push_beats(next, 0, 2, 0);
@@ -585,10 +580,10 @@ module tb_tests_ports
         check_run(5, 1'b1, "reset held");
       end
       tb_lib::cycles(rand_range(0, 20));
-      reset_block(rand_range(1, 4));
+      reset_block(rand_range(2, 5));
       clear_log();
 
-      // unconfigured after reset: the next beat waits and nothing leaves
+      // unconfigured after reset, so the next beat waits and nothing leaves
       next = tb_lib::new_job(code, 10 * round + 4, JOB_ZERO, 16'(rand32()));
       id = push_beats(next, 0, 1, 0);
       tb_lib::check_reg(REG_STATUS, 32'h0, 32'h1F);
@@ -626,7 +621,7 @@ module tb_tests_ports
       job = tb_lib::new_job(code, 10 * round + 1, JOB_STUCK, 16'(rand32()));
       id = push_beats(job, 0, 2, rand_range(0, 3));
       tb_lib::cycles(rand_range(0, 40));
-      reset_block(rand_range(1, 4));
+      reset_block(rand_range(2, 5));
       first = tb_lib::new_job(code, 10 * round + 2, JOB_ZERO, 16'(rand32()));
       tb_stream::present(first.data[0], first.user[0], first.last[0]);
       case (round)
@@ -655,12 +650,19 @@ module tb_tests_ports
       if (ok) tb_error("first cycle: a beat was taken before the first commit");
       tb_lib::expect_job(first);
       fork
-        begin
-          tb_lib::configure(code);
-          configured = 1'b1;
-        end
+        tb_lib::configure(code);
         tb_stream::wait_accept(0, ok);
       join
+      // the bank is active MB_MAX + 4 cycles after the commit write completes, and TREADY rises in the cycle after
+      // STATUS.configured first reads 1, which is sampled at the next edge
+      for (longint unsigned at = commit_write_cycle; at < cycle; at++) begin
+        if (ready_at(at) === 1'b1) begin
+          if (at != commit_write_cycle + MB_MAX + 6)
+            tb_error($sformatf("first cycle: TREADY rose %0d cycles after the commit write completed, expected %0d",
+                               at - commit_write_cycle, MB_MAX + 6));
+          break;
+        end
+      end
       id = push_beats(first, 1, 1, 0);
       tb_lib::drain(3000);
     end
@@ -761,7 +763,7 @@ module tb_tests_ports
     write_expect(tb_lib::slot_addr(0, 13), 32'h0001_0101, 1'b0, 0, 0, "write");
     flop_read(tb_lib::slot_addr(0, 13), 32'h0, '1, "write");
 
-    // a commit: busy right behind the command, then done
+    // a commit is busy right behind the command, then done
     code = small_code(1);
     code.iter_cap = 32;
     tb_lib::program_code(code);
@@ -771,13 +773,12 @@ module tb_tests_ports
     write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "commit");
     local_read(REG_STATUS, 32'h2, 32'h6, "read behind commit");
     tb_lib::wait_commit(value);
-    configured = 1'b1;
     local_read(REG_STATUS, 32'h5, 32'h1F, "after commit");
     local_read(REG_IRQ_STATUS, 32'h1, '1, "after commit");
     write_expect(REG_IRQ_STATUS, 32'h1, 1'b0, 0, 0, "clear");
     local_read(REG_IRQ_STATUS, 32'h0, '1, "read behind clear of IRQ_STATUS");
 
-    // a refused commit: busy right behind it, the rules after it
+    // a refused commit is busy right behind it, and its rules follow
     write_expect(REG_CFG_GEOMETRY, 32'h0, 1'b0, 0, 0, "bad commit");
     write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "bad commit");
     local_read(REG_STATUS, 32'h6, 32'h6, "read behind a refused commit");
@@ -811,7 +812,7 @@ module tb_tests_ports
     local_read(REG_STAT_BASE, 32'd0, '1, "read behind snapshot after clear");
     local_read(APB_ADDR_W'(REG_HIST_BASE + 4 * (CONF_FULL >> 3)), 32'd0, '1, "snapshot after clear");
 
-    // flush: no job open right behind it
+    // no job open right behind a flush
     job = tb_lib::new_job(code, 3, JOB_ZERO, 16'h0);
     tb_expect::expect_beat(job.frame_error_beat(16'h0), BEAT_ALL);
     id = push_beats(job, 0, 1, 0);
@@ -875,15 +876,15 @@ module tb_tests_ports
     read_only = '{REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_BASE, 14'h034, REG_HIST_BASE, 14'h07C};
 
     foreach (unmapped[index]) begin
-      wait_range(unmapped[index], 1'b0, low, high);
+      wait_range(unmapped[index], 1'b0, 1'b1, low, high);
       read_expect(unmapped[index], 32'h0, '1, 1'b1, low, high, "unmapped");
-      wait_range(unmapped[index], 1'b1, low, high);
+      wait_range(unmapped[index], 1'b1, 1'b1, low, high);
       write_expect(unmapped[index], 32'hFFFF_FFFF, 1'b1, low, high, "unmapped");
     end
     foreach (misaligned[index]) begin
-      wait_range(misaligned[index], 1'b0, low, high);
+      wait_range(misaligned[index], 1'b0, 1'b1, low, high);
       read_expect(misaligned[index], 32'h0, 32'h0, 1'b1, low, high, "misaligned");
-      wait_range(misaligned[index], 1'b1, low, high);
+      wait_range(misaligned[index], 1'b1, 1'b1, low, high);
       write_expect(misaligned[index], 32'h0000_0000, 1'b1, low, high, "misaligned");
     end
     foreach (read_only[index]) write_expect(read_only[index], 32'hFFFF_FFFF, 1'b1, 0, 0, "read-only");
@@ -898,6 +899,28 @@ module tb_tests_ports
     flop_read(tb_lib::slot_addr(0, 0), code.slot_word(0, 0), '1, "after refused writes");
     read_expect(tb_lib::llr_addr(0, 0), {4{8'(code.prior)}}, '1, 1'b0, 1, TABLE_WAIT_MAX, "after refused writes");
 
+    // one decision in the live counters, so that a refused clear or snapshot would show
+    job = tb_lib::new_job(code, 0, JOB_ZERO, 16'h0);
+    tb_lib::expect_job(job);
+    id = push_beats(job, 0, 2, 0);
+    tb_lib::drain(2000);
+
+    // the access right behind a commit write already sees the commit busy
+    write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
+    write_expect(REG_CFG_DEADLINE, 32'd100, 1'b1, 0, 0, "behind commit");
+    tb_lib::wait_commit(value);
+    write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
+    write_expect(REG_CMD, CMD_COMMIT | CMD_CLEAR, 1'b1, 0, 0, "behind commit");
+    tb_lib::wait_commit(value);
+    write_expect(REG_CMD, CMD_COMMIT, 1'b0, 0, 0, "behind commit");
+    write_expect(tb_lib::llr_addr(2, 0), 32'h0, 1'b1, 0, 0, "behind commit");
+    tb_lib::wait_commit(value);
+    flop_read(REG_CFG_DEADLINE, 32'(code.deadline), '1, "behind commit");
+    read_expect(tb_lib::llr_addr(2, 0), {4{8'(code.prior)}}, '1, 1'b0, 1, TABLE_WAIT_MAX, "behind commit");
+    local_read(REG_COMMIT_ERROR, 32'h0, '1, "behind commit");
+    write_expect(REG_CMD, CMD_SNAPSHOT, 1'b0, 0, 0, "refused clear");
+    local_read(REG_STAT_BASE, 32'd1, '1, "refused clear");
+
     // a commit held busy by a job of the old bank
     job = tb_lib::new_job(code, 1, JOB_STUCK, 16'(rand32()));
     tb_lib::expect_job(job);
@@ -907,7 +930,7 @@ module tb_tests_ports
     local_read(REG_STATUS, 32'h2, 32'h2, "busy");
     write_expect(REG_CFG_THRESHOLD, 32'h0000_0011, 1'b1, 0, 0, "busy");
     write_expect(tb_lib::slot_addr(0, 0), 32'h0, 1'b1, 0, 0, "busy");
-    write_expect(tb_lib::llr_addr(0, 0), 32'h0, 1'b1, 1, TABLE_WAIT_MAX, "busy");
+    write_expect(tb_lib::llr_addr(0, 0), 32'h0, 1'b1, 0, 0, "busy");
     write_expect(REG_CMD, CMD_COMMIT | CMD_SNAPSHOT, 1'b1, 0, 0, "busy");
     flop_read(REG_CFG_THRESHOLD, code.threshold_word(), '1, "busy");
     flop_read(REG_CFG_DEADLINE, 32'(code.deadline), '1, "busy");
@@ -917,7 +940,9 @@ module tb_tests_ports
     local_read(REG_STATUS, 32'h2, 32'h2, "busy");
     tb_lib::drain(3000);
     tb_lib::wait_commit(value);
-    local_read(REG_STAT_BASE, 32'h0, '1, "refused command");
+    local_read(REG_STAT_BASE, 32'd1, '1, "refused snapshot");
+    write_expect(REG_CMD, CMD_SNAPSHOT, 1'b0, 0, 0, "refused snapshot");
+    local_read(REG_STAT_BASE, 32'd2, '1, "refused snapshot");
     local_read(REG_COMMIT_ERROR, 32'h0, '1, "busy");
   endtask
 
