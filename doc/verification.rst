@@ -274,8 +274,31 @@ fails below 90%. When last measured it gave 100% of lines (801 of 801) and 98.9%
 the 35 cover properties of the checkers were hit. An earlier run with the full-size build added
 (``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the statistics clear was tested.
 
-Not yet run
------------
+Sign-off
+--------
 
-Gate-level simulation, layout and routed-netlist equivalence are not part of this release. Their status, and every
-other open point, is kept in dv/known_issues.txt.
+``make pnr`` (outside CI) takes the layout build (``rtl/imb_layout.f``, Z_MAX = 16 with every unit and the full
+datapath structure) from synthesis to a routed layout on IHP SG13G2 at 64 MHz. The full build, at about 1.09
+million cells, is synthesized and timed by ``make synth`` only. In the layout build the LLR table (64 x 128 bits)
+maps to two and the support table (64 x 256 bits) to four single-port 64 x 64 SRAM macros, through the RAM wrapper's
+own mapping of arrays over 4,096 bits. The target runs these steps in order and fails at the first that fails.
+
+#. Synthesis of the layout build with the constraints of syn/imb_top.sdc.
+#. Place and route by the stock OpenROAD-flow-scripts flow from that netlist, with the settings of
+   syn/layout/config.mk (slow corner 1.08 V and 125 C, fast corner 1.32 V and -40 C, the macros in two rows at the
+   bottom and top edges of the core, a macro power grid on Metal5, a hold margin of 0.2 ns).
+#. syn/layout/check_reports.py reads the flow's reports and fails on a missing report, an unparsed line, a net with
+   an open or broken wire, a router DRC violation, or a negative setup or hold slack at either corner. It also
+   fails if recovery and removal checks were off at the final timing (they are off only up to global placement,
+   because the reset net is buffered after it).
+#. The equivalence checker proves the routed netlist equal to the RTL of the layout build, with the six macros
+   compared at their pins. Only a proof passes. The checker treats an x of the RTL as a free value.
+#. The top-level test ``replay_random_hgp`` (the hgp16 code, MB = 8, NB = 24, Z = 16, 50 decisions with real
+   decoding) runs in the event-driven simulator on the synthesized and on the routed netlist, with the kit's cell
+   and SRAM models, from an unknown state. The port checker of the testbench fails the test if any control output
+   (``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``, ``m_axis_tlast_o``) is x or z
+   in any cycle after reset.
+
+Every step passed in the last run, on the RTL of commit 7b4b918 (before the decoder core timing changes), and its figures are given in the results table of
+the README. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF timing were not run.
+Open points are kept in dv/known_issues.txt.
