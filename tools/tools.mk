@@ -23,3 +23,22 @@ SYNTH_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
 SYNTH_THREADS ?= 4
 SYNTH_CMD = gatesyn tools/synth.tcl -top imb_top $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
             -sdc syn/imb_top.sdc -define IMB_SRAM_MACROS -threads $(SYNTH_THREADS)
+
+# layout build: synthesis for the layout flow, with the stage files that guide the equivalence checker
+PNR_CORES ?= 5
+LAYOUT_SYNTH_CMD = gatesyn --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) $(addprefix --lef ,$(SYNTH_LEFS)) \
+                   --sdc syn/imb_top.sdc -D IMB_SRAM_MACROS --same-polarity --threads $(PNR_CORES)
+
+# place and route: the stock OpenROAD flow, run by laypnr, with its wiring check after routing
+PNR_EXE = $(shell command -v laypnr)
+PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+               POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/wiring_check.tcl
+
+# equivalence of the routed netlist against the RTL, macros compared at their pins
+EQUIV_REF_CMD = gatesyn ref --top imb_top $(addprefix --lib ,$(SYNTH_LIBS)) -D IMB_SRAM_MACROS
+EQUIV_JOB = tools/equivalence.yaml
+EQUIV_CMD = eqcheck --config
+
+# gate-level runs: the kit's cell models without their timing
+IMB_SIM_NETLIST_OPTIONS ?= -nospecify
+export IMB_SIM_NETLIST_OPTIONS
