@@ -290,19 +290,43 @@ Area budget
 -----------
 
 The full-size design was synthesized with the SRAM macros at the slow corner (1.08 V, 125 C) of SG13G2 against the
-64 MHz clock (``make synth``). Synthesis reports 1,087,641 cells, 53,841 of them registers, and an area of 13.81 mm2,
-and estimates that the clock is met with 0.12 ns to spare after layout effects. The latest path lies in the decoder
-core. It starts at the bank bit of the current job (``job_q``), selects the bank's row configuration for the
-write-back stage, matches the slot columns, adds the steered message to the posterior with saturation and ends at the
-sign-flip test of the convergence verdict (``verdict_converged_q``). The latest path from an input port runs from the
-APB address to a configuration field of the code store, with 0.86 ns to spare, and the latest path to an output port
-ends at ``s_axis_tready_o``, with 0.18 ns to spare. The APB read data is registered, so the only path from an input to
-an output in the same cycle is the one to ``s_axis_tready_o``. The same report also times the netlist at an ideal
-clock with wire loads by fan-out alone, and there the path from the layer index of the second pipeline stage into the
-check-node array misses the clock by 3.08 ns, so only layout timing can confirm the estimate. Separate synthesis runs
-of the units put the posterior unit with the shifter network at about 616,000 cells and the check-node array at about
-311,000, so the instance is far larger than the planning figure of 400,000 cells, although its area is within the
-planned 10 to 15 mm2. No layout has been run.
+64 MHz clock (``make synth``). Synthesis reports 1,088,388 cells, 56,072 of them registers, and an area of 13.99 mm2,
+and estimates that the clock is met with 1.46 ns to spare after layout effects.
+
+.. list-table:: Worst path of each kind, full size, slow corner, layout estimate of ``make synth``
+   :header-rows: 1
+
+   * - Kind
+     - Start
+     - End
+     - Slack
+   * - register to register
+     - ``u_core.layer_s2_q``
+     - ``u_core.u_cn_array`` stage-3 minimum groups (``group_s3_q``)
+     - 1.46 ns
+   * - input to register
+     - ``paddr_i``
+     - ``u_code_store.u_llr_table.copy_phase_q``
+     - 1.52 ns
+   * - register to output
+     - ``u_decision.u_out_fifo.count_q``
+     - ``m_axis_tdata_o``
+     - 4.89 ns
+   * - input to output
+     - none
+     - none
+     -
+
+Two rounds of RTL changes brought the latest register-to-register path from 0.25 ns to 1.46 ns: the slot row of a
+layer is looked up at issue and travels with it, the core holds its job's bank configuration, the write-back flip is
+registered before the verdict, the normalization product is formed from the factor bits, the statistics counters are
+only enabled by the output handshake, the code store writes flop fields one cycle after the request, and ingest
+selects registered per-bank geometry. The same report also times the netlist at an ideal clock with wire loads by
+fan-out alone, where the check-node path misses the clock by 1.97 ns, so the estimate rests on the layout repair that
+synthesis assumes. The layout build is routed with positive slack at both corners (``make pnr``, README). Separate
+synthesis runs of the units put the posterior unit with the shifter network at about 616,000 cells and the
+check-node array at about 311,000, so the instance is far larger than the planning figure of 400,000 cells, although
+its area is within the planned 10 to 15 mm2.
 
 Latency budget
 --------------

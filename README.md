@@ -46,11 +46,11 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Worst-case decision latency at full size, 32 iterations, jobs every 512 cycles | 448 cycles | 319 cycles | `make test` (test `latency`) |
 | Job period with ingest overlapping decode, 8-round jobs | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `throughput`) |
 | Iteration length at full size | 12 cycles | 8 cycles | `make test` (test `latency`) |
-| Clock at the slow corner, full size, synthesis estimate, register to register | 64 MHz | met with 0.12 ns to spare (`u_core.job_q` to `u_core.u_convergence.verdict_converged_q`) | `make synth` |
-| Clock at the slow corner, full size, synthesis estimate, input to register | 64 MHz | met with 0.86 ns to spare (`paddr_i` to `u_code_store.cfg_q`) | `make synth` |
-| Clock at the slow corner, full size, synthesis estimate, register to output | 64 MHz | met with 0.18 ns to spare (ingest descriptor FIFO to `s_axis_tready_o`) | `make synth` |
-| Paths from an input to an output in the same cycle, full size | none | `s_axis_tready_o` only, from TVALID, TUSER and TLAST | `make synth` |
-| Cells and area at full size | none stated | 1,087,641 cells, 53,841 registers, 13.81 mm2 | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 1.46 ns to spare | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate | 64 MHz | 1.46 ns to spare (`u_core.layer_s2_q` to the check-node minimum groups) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 1.52 ns (`paddr_i` to the LLR table copy) and 4.89 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
+| Cells and area at full size | none stated | 1,088,388 cells, 56,072 registers, 13.99 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | RTL line and branch coverage, reduced build and unit testbenches | 90% | 100% lines, 98.9% branches | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 290,817 cells, 17,518 registers, 6 SRAM macros | `make pnr` |
