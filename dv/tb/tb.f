@@ -10,6 +10,7 @@ dv/tb/tb_throughput_meter.sv
 dv/tb/tb_watchdog.sv
 dv/tb/tb_port_sva.sv
 dv/tb/tb_vector_player.sv
+dv/tb/tb_stall_driver.sv
 dv/tb/tb_tests_flow.sv
 dv/tb/tb_tests_control.sv
 dv/tb/tb_top.sv

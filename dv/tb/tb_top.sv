@@ -146,6 +146,8 @@ module tb_top;
 
   tb_vector_player u_player ();
 
+  tb_stall_driver u_stalls ();
+
   tb_tests_flow u_flow ();
 
   tb_tests_control u_control ();
