@@ -432,7 +432,10 @@ class RandomSession(vectors.Session):
         """Registers whose value does not depend on cycle timing while jobs are in flight."""
         self.events["reads_in_traffic"] += 1
         choice = int(self.rng.integers(6))
-        if choice == 0:
+        if not self.block.settled and choice in (0, 2, 3, 4):
+            # the commit may still be copying, so busy, commit done and the shadow are not known
+            self.read(m.REG_STATUS, 0x5)
+        elif choice == 0:
             self.read(m.REG_STATUS, 0x7)
         elif choice == 1:
             self.read(m.REG_STAT_BASE + 4 * int(self.rng.integers(len(m.STAT_NAMES))))
@@ -466,8 +469,7 @@ class RandomSession(vectors.Session):
 
     # code switches
 
-    def switch(self, draw, jobs):
-        """Load draw and start its first jobs. Returns the jobs of the new code already sent."""
+    def switch(self, draw):
         old = self.draw
         self.note(f"code {self.events['codes']}: {draw.describe()}")
         self.events["codes"] += 1
@@ -476,13 +478,13 @@ class RandomSession(vectors.Session):
             self.commit()
             self.enable()
             self.draw = draw
-            return 0
+            return
 
         # a first beat is bound at ingest, which the port does not show, so a commit may only act
         # once a later beat proves that every job sent so far has been taken
         style = self.rng.random()
-        if old.code.mb >= 4 and style < 0.4:
-            self.write_shadow(draw)
+        self.write_shadow(draw)
+        if old.code.mb >= 4 and style < 0.35:
             detectors, outcome = old.pending_job
             tag = self.start_job()
             taken = int(self.rng.integers(3, old.code.mb))
@@ -491,33 +493,41 @@ class RandomSession(vectors.Session):
             self.write(m.REG_CMD, m.CMD_COMMIT)
             self.write(m.REG_THRESHOLD, int(self.rng.integers(1 << 32)))
             self.write(m.REG_CMD, m.CMD_COMMIT)
-            for _ in range(6):
-                self.read(m.REG_ID)
+            self.wait_switch()
             self.read(m.REG_STATUS, 0xF)
             self.gap(int(self.rng.integers(0, 200)))
             self.send(detectors, outcome, taken, old.code.mb - taken, tag)
-            self.settle()
             self.events["mid_job_commits"] += 1
+        elif old.code.mb >= 3 and style < 0.7:
+            self.note("commit with jobs of the old bank queued, new jobs follow at once")
+            self.write(m.REG_CMD, m.CMD_COMMIT)
+            self.block.settled = False
+            self.wait_switch()
+            self.read(m.REG_STATUS, 0x5)
+            self.events["commits_with_jobs_queued"] += 1
         else:
             if old.code.mb < 3:
                 self.drain()
-            else:
-                self.events["commits_with_jobs_queued"] += 1
-            self.write_shadow(draw)
             self.commit()
         self.draw = draw
-        return 0
+
+    def wait_switch(self):
+        """The bank switches MB_MAX + 4 cycles after the command, and every read takes at least two."""
+        for _ in range(m.FULL.mb_max):
+            self.read(m.REG_ID)
 
     def run_code(self, draw, count):
         detectors, outcomes = self.plan_jobs(draw, count + 1)
-        self.switch(draw, count)
+        self.switch(draw)
         draw.pending_job = (detectors[count], outcomes[count])
         for index in range(count):
+            if index == count - 1 and not self.block.settled:
+                self.settle()
             tag = self.start_job()
             self.send(detectors[index], outcomes[index], tag=tag)
             if self.rng.random() < 0.08:
                 self.traffic_reads()
-            if self.rng.random() < 0.01:
+            if self.rng.random() < 0.01 and self.block.settled:
                 self.drain()
                 self.quiet_checks()
 
@@ -533,7 +543,7 @@ def session(seed, jobs):
         index += 1
         count = min(jobs - s.decided, int(rng.integers(4, 40)))
         s.run_code(draw, max(1, count))
-        if rng.random() < 0.15:
+        if rng.random() < 0.25:
             s.refused_commit(draw)
     s.drain()
     s.quiet_checks()
