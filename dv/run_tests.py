@@ -52,6 +52,9 @@ VERILATOR_FLAGS = [
 # the generated model is large, and an optimizing compile costs more than it saves
 VERILATOR_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
+# random-geometry regression: replayed at full size in Verilator only, with random backpressure and stalls
+RANDOM_PLUSARGS = ["+BP=75", "+GAPS=2", "+STALLS=30", "+STALL_MAX=3000", "+WATCHDOG=200000000"]
+
 
 class Test:
     def __init__(self, name, size, plusargs=None, test_arg=None, unit=None):
@@ -98,6 +101,15 @@ def vector_size(path):
         if large:
             return "full"
     return "small"
+
+
+def random_tests(folder):
+    tests = []
+    for path in sorted(Path(folder).resolve().glob("random_*.vec")):
+        test = Test(path.stem, "full", [f"+VECTORS={path}"] + RANDOM_PLUSARGS, "replay")
+        test.verilator_only = True
+        tests.append(test)
+    return tests
 
 
 def sva_lists():
@@ -220,6 +232,7 @@ def main():
                         help="simulators, comma-separated: verilator, sim (the command in IMB_SIM_CMD)")
     parser.add_argument("--tests", help="comma-separated test names (default: all)")
     parser.add_argument("--vectors", help="folder of model vector files, one replay test each")
+    parser.add_argument("--random-vectors", help="folder of random regression vector files, run in Verilator only")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--coverage", action="store_true", help="Verilator line and user coverage")
     parser.add_argument("--verilator-size", default="small",
@@ -252,6 +265,13 @@ def main():
             return 1
         for path in files:
             tests.append(Test("replay_" + path.stem, vector_size(path), [f"+VECTORS={path}"], "replay"))
+    if args.random_vectors:
+        chosen = random_tests(args.random_vectors)
+        if not chosen:
+            print(f"no random regression vectors in {args.random_vectors}")
+            print("0 passed, 1 failed")
+            return 1
+        tests += chosen
     if args.tests:
         wanted = set(args.tests.split(","))
         tests = [test for test in tests if test.name in wanted]
@@ -294,6 +314,8 @@ def main():
                 failures_to_build.append("sim")
                 continue
             for test in tests:
+                if getattr(test, "verilator_only", False):
+                    continue
                 if test.unit:
                     runs.append(("sim", "full", test, write_unit_filelist(build, test)))
                 else:
