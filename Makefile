@@ -10,6 +10,7 @@ LINT_WAIVERS := rtl/imb_lint.vlt
 VECTORS := $(BUILD)/vectors
 
 .PHONY: all ci lint elab test model-test vectors sim-test mutants formal coverage synth compare clean
+.PHONY: random-vectors random
 
 all: lint elab test
 
@@ -44,11 +45,31 @@ mutants: vectors
 	$(PYTHON) -B dv/mutants/equivalence/prove.py --build $(BUILD)/equivalence
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS)
 
-# line and branch coverage of the RTL from the Verilator runs
-COVERAGE_SIZES ?= small
+# random-geometry regression at full size, in Verilator; longer runs set more seeds or jobs
+RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8
+RANDOM_JOBS ?= 250
+RANDOM_TIMEOUT ?= 3600
+RANDOM_VECTORS := $(BUILD)/random_vectors
+comma := ,
+empty :=
+space := $(empty) $(empty)
+RANDOM_TESTS := $(subst $(space),$(comma),$(addprefix random_,$(strip $(RANDOM_SEEDS))))
 
-coverage: vectors
-	$(PYTHON) dv/coverage_report.py --build $(BUILD)/coverage --vectors $(VECTORS) --seed $(SEED) --verilator-size $(COVERAGE_SIZES)
+random-vectors:
+	mkdir -p $(RANDOM_VECTORS)
+	$(PYTHON) -B dv/model/random_vectors.py $(RANDOM_VECTORS) --seeds "$(RANDOM_SEEDS)" --jobs $(RANDOM_JOBS)
+
+# the same build folder and options as coverage, so the full-size model is built once
+random: random-vectors
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --sim verilator --verilator-size full --coverage \
+		--random-vectors $(RANDOM_VECTORS) --tests $(RANDOM_TESTS) --seed $(SEED) --timeout $(RANDOM_TIMEOUT)
+
+# line and branch coverage of the RTL from the Verilator runs, the random regression included
+COVERAGE_SIZES ?= small,full
+
+coverage: vectors random-vectors
+	$(PYTHON) dv/coverage_report.py --build $(BUILD)/coverage --vectors $(VECTORS) --seed $(SEED) --verilator-size $(COVERAGE_SIZES) \
+		--random-vectors $(RANDOM_VECTORS) --timeout $(RANDOM_TIMEOUT)
 
 # proofs at the reduced build; a failed, undecided or unreached result fails the target
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))

@@ -125,6 +125,10 @@ def run_tests(args, data_dir):
                "--coverage", "--seed", str(args.seed), "--verilator-size", args.verilator_size]
     if args.vectors:
         command += ["--vectors", str(Path(args.vectors).resolve())]
+    if args.random_vectors:
+        command += ["--random-vectors", str(Path(args.random_vectors).resolve())]
+    if args.timeout:
+        command += ["--timeout", str(args.timeout)]
     if args.tests:
         command += ["--tests", args.tests]
     if args.jobs:
@@ -150,12 +154,53 @@ def coverage_tool():
     return "verilator_coverage"
 
 
-def merge(data_dir, files):
-    merged = data_dir / "merged.dat"
+def run_sizes(args, runs):
+    """The build each Verilator run used, by the runner's rule: a test runs on its own size when that
+    build is asked for, otherwise on the full build."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests as runner
+
+    asked = [size.strip() for size in args.verilator_size.split(",") if size.strip()]
+    declared = {name: size for name, size in runner.TESTS}
+    declared.update({name: "small" for name, _, _ in runner.UNIT_TESTS})
+    if args.vectors:
+        for path in Path(args.vectors).resolve().glob("*.vec"):
+            declared["replay_" + path.stem] = runner.vector_size(path)
+    if args.random_vectors:
+        for test in runner.random_tests(args.random_vectors):
+            declared[test.name] = test.size
+    sizes = {}
+    for name in runs:
+        if name not in declared:
+            raise CoverageError(f"no build size known for the run {name}")
+        sizes[name] = declared[name] if declared[name] in asked else "full"
+    return sizes
+
+
+def write_sizes(path, sizes):
+    path.write_text("".join(f"{name} {size}\n" for name, size in sorted(sizes.items())))
+
+
+def read_sizes(path):
+    if not path.exists():
+        raise CoverageError(f"{path} is missing, so the full-size runs are not known")
+    sizes = {}
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        fields = raw.split()
+        if len(fields) != 2:
+            raise CoverageError(f"{path}:{number}: expected a run name and a size")
+        sizes[fields[0]] = fields[1]
+    return sizes
+
+
+def merge(data_dir, files, name="merged.dat"):
+    merged = data_dir / name
     command = [coverage_tool(), "--write", str(merged)] + [str(path) for path in files]
     result = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     if result.returncode != 0 or not merged.exists():
         raise CoverageError("merging the coverage data failed:\n" + result.stdout)
+    if name != "merged.dat":
+        return merged
     annotated = data_dir.parent / "coverage_annotated"
     subprocess.run([coverage_tool(), "--annotate", str(annotated), "--annotate-min", "1", str(merged)],
                    cwd=ROOT, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
@@ -286,6 +331,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, help="build folder (outside the repository)")
     parser.add_argument("--vectors", help="folder of model vector files, replayed as tests")
+    parser.add_argument("--random-vectors", help="folder of random regression vector files")
+    parser.add_argument("--timeout", type=int, help="seconds per test")
     parser.add_argument("--tests", help="comma-separated test names (default: all)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int)
@@ -310,13 +357,23 @@ def main():
                 failures.append("the test run failed")
             if not runs:
                 raise CoverageError("the test run reported no Verilator run")
-        files = sorted(path for path in data_dir.glob("*.dat") if path.name != "merged.dat")
+        files = sorted(path for path in data_dir.glob("*.dat") if not path.name.startswith("merged"))
         if not files:
             raise CoverageError(f"no coverage data in {data_dir}")
         if runs is not None:
             absent = [name for name in runs if not (data_dir / f"{name}-verilator.dat").exists()]
             if absent:
                 failures.append("no coverage data from " + ", ".join(absent))
+        if runs is not None:
+            write_sizes(data_dir / "sizes.txt", run_sizes(args, runs))
+        sizes = read_sizes(data_dir / "sizes.txt")
+        full_files = [path for path in files if sizes.get(path.stem.rsplit("-", 1)[0]) == "full"]
+        full_figure = None
+        if "full" in args.verilator_size.split(","):
+            if not full_files:
+                raise CoverageError("no coverage data from the full-size build")
+            full_table, _ = measure(read_points(merge(data_dir, full_files, "merged_full.dat")), waivers)
+            full_figure = tuple(sum(row[index] for row in full_table) for index in (1, 2, 3, 4))
         points = read_points(merge(data_dir, files))
         if not any(point.path.startswith(RTL_DIR + "/") for point in points.values()):
             raise CoverageError("the coverage data holds no RTL point")
@@ -331,6 +388,10 @@ def main():
               f"Verilator build {args.verilator_size}, {version}",
               "a line is hit when every line point on it was hit; a branch is an if, else-if or else arm, "
               "a ?: arm or a case item"]
+    if full_figure:
+        header.append(f"full-size build alone, {len(full_files)} runs: lines {full_figure[0]}/{full_figure[1]} "
+                      f"({percent(full_figure[0], full_figure[1]):.1f}%), branches {full_figure[2]}/{full_figure[3]} "
+                      f"({percent(full_figure[2], full_figure[3]):.1f}%)")
     lines_hit, lines, branches_hit, branches = write_report(report, table, missed, waivers, covers, header)
     line_percent = percent(lines_hit, lines)
     branch_percent = percent(branches_hit, branches)
@@ -338,6 +399,10 @@ def main():
     print(f"report {report}")
     print(f"lines {lines_hit}/{lines} ({line_percent:.1f}%), branches {branches_hit}/{branches} "
           f"({branch_percent:.1f}%), target {args.target:g}%")
+    if full_figure:
+        print(f"full-size build alone: lines {full_figure[0]}/{full_figure[1]} "
+              f"({percent(full_figure[0], full_figure[1]):.1f}%), branches {full_figure[2]}/{full_figure[3]} "
+              f"({percent(full_figure[2], full_figure[3]):.1f}%)")
     print(f"cover properties {len(covers) - len(covers_missed)}/{len(covers)} hit")
     print(f"{time.time() - started:.0f} s")
 
