@@ -3,7 +3,7 @@
 import argparse
 import pathlib
 import time
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -34,7 +34,7 @@ class Draw:
     threshold: int = 0
     mask: int = 0
     parity: np.ndarray = None
-    notes: list = field(default_factory=list)
+    pending_job: tuple = None
 
     def geometry_word(self):
         c = self.code
@@ -301,7 +301,6 @@ class RandomSession(vectors.Session):
         self.events = {"codes": 0, "mid_job_commits": 0, "commits_with_jobs_queued": 0, "refused_commits": 0,
                        "snapshots": 0, "reads_in_traffic": 0, "tag_gaps": 0}
         self.decided = 0
-        self.first = True
         self.draw = None
 
     def gap(self, cycles):
