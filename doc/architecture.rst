@@ -166,13 +166,21 @@ One layer is issued per cycle with all of its slots in parallel. The pipeline ha
    * - Stage
      - Work
    * - 1
-     - scheduler pick, slot lookup, 12-port posterior crossbar read, forward cyclic shift
+     - slot row from the issue register, 12-port posterior crossbar read, forward cyclic shift
    * - 2
      - check-state read, old messages, Q, magnitudes and signs, first levels of the minimum search
    * - 3
      - rest of the minimum search, sign product, normalization, new messages and deltas, check-state write
    * - 4
-     - inverse cyclic shift, steering to block-columns, saturating add into the posteriors
+     - inverse cyclic shift, steering to block-columns, saturating add into the posteriors, flip detection
+
+The scheduler picks a layer in the cycle before its issue and registers the layer's slot row (block-columns,
+shifts and valid bits) with it. The row then travels with the layer through the stage registers, so the
+write-back in stage 4 steers by the row that stage 1 read. The core copies the configuration of the job's bank
+when it takes the descriptor. The bank stays bound to the job until the decision unit takes its token, so the
+copy equals the bank for the whole job. The inverse shifts take their wrap amounts (z minus the shift of each slot)
+from a register that is loaded one cycle ahead from the next stage 4 row, and their mask of the lanes below z from a
+register that is loaded with the job.
 
 A layer issued at cycle t reads the posteriors at t and writes them at the end of t + 3. A layer issued at t + 4 or
 later sees that write, and a layer issued earlier reads the older value. The check state of a layer is written at
@@ -201,10 +209,11 @@ has converged when every check of every layer of k was satisfied and no write-ba
 issue of k to the last write-back of k changed a hard decision. The hard decision was then constant during the whole
 iteration, so it reproduces the syndrome exactly.
 
-The verdict on iteration k is formed in the cycle of its last write-back and registered. From the next cycle every
-write-back of iteration k + 1 is suppressed when k converged, so the stored posteriors are exactly those at the end
-of k. With D = 4 the first speculative write-back comes exactly one cycle after the verdict. The iteration count
-reported is k.
+The verdict on iteration k is formed in the cycle of its last write-back and registered. The flip flag of each
+write-back is registered before it is used, so the flip of the last write-back joins the registered verdict at the
+output of the convergence unit in the next cycle. From the next cycle every write-back of iteration k + 1 is
+suppressed when k converged, so the stored posteriors are exactly those at the end of k. With D = 4 the first
+speculative write-back comes exactly one cycle after the verdict. The iteration count reported is k.
 
 When the iteration cap ends without convergence, the core issues every layer once more as a check-only sweep, with
 all write-backs suppressed and its first issue after the last write-back of the cap. When every check of the sweep is
@@ -272,11 +281,19 @@ Area budget
 -----------
 
 The full-size design was synthesized with the SRAM macros at the slow corner (1.08 V, 125 C) of SG13G2 against the
-64 MHz clock (``make synth``). Synthesis reports 1,086,651 cells, 53,842 of them registers, and an area of 13.79 mm2,
-and estimates that the clock is met with 0.08 ns to spare after layout effects. The latest path runs from the APB
-address to the read data. Separate synthesis runs of the units put the posterior unit with the shifter network at
-about 616,000 cells and the check-node array at about 311,000, so the instance is far larger than the planning
-figure of 400,000 cells, although its area is within the planned 10 to 15 mm2. No layout has been run.
+64 MHz clock (``make synth``). Synthesis reports 1,087,641 cells, 53,841 of them registers, and an area of 13.81 mm2,
+and estimates that the clock is met with 0.12 ns to spare after layout effects. The latest path lies in the decoder
+core. It starts at the bank bit of the current job (``job_q``), selects the bank's row configuration for the
+write-back stage, matches the slot columns, adds the steered message to the posterior with saturation and ends at the
+sign-flip test of the convergence verdict (``verdict_converged_q``). The latest path from an input port runs from the
+APB address to a configuration field of the code store, with 0.86 ns to spare, and the latest path to an output port
+ends at ``s_axis_tready_o``, with 0.18 ns to spare. The APB read data is registered, so the only path from an input to
+an output in the same cycle is the one to ``s_axis_tready_o``. The same report also times the netlist at an ideal
+clock with wire loads by fan-out alone, and there the path from the layer index of the second pipeline stage into the
+check-node array misses the clock by 3.08 ns, so only layout timing can confirm the estimate. Separate synthesis runs
+of the units put the posterior unit with the shifter network at about 616,000 cells and the check-node array at about
+311,000, so the instance is far larger than the planning figure of 400,000 cells, although its area is within the
+planned 10 to 15 mm2. No layout has been run.
 
 Latency budget
 --------------

@@ -41,9 +41,9 @@ class Session:
         return error
 
     def read(self, addr, mask=0xFFFFFFFF):
+        """R expects an accepted read, E one refused with PSLVERR."""
         data, error = self.block.apb_read(addr)
-        assert not error, f"read of {addr:#x} would fail"
-        self.lines.append(f"R {addr:04x} {data & mask:08x} {mask:08x}")
+        self.lines.append(f"{'E' if error else 'R'} {addr:04x} {data & mask:08x} {mask:08x}")
         return data
 
     def commit(self):
@@ -549,6 +549,19 @@ def test_regs(rng):
         assert s.write(addr, 0xFFFFFFFF) == 1
     s.read(m.REG_ID)
     s.read(m.REG_COMMIT_ERROR)
+    unmapped = [0x01C, 0x038, 0x03C, 0x080, 0x0FC, 0x110, 0x13C, 0x180, 0x1FC, 0x400, 0xFFC,
+                m.REG_LLR_BASE + 64 * b.build.nb_max, 0x1FFC, m.REG_SUPPORT_BASE + 128 * b.build.nb_max, 0x3FFC]
+    for addr in unmapped:
+        s.read(addr)
+
+    s.note("misaligned: refused, the data is not specified")
+    misaligned = [0x001, 0x006, 0x00F, 0x012, 0x043, 0x101, 0x142, 0x203, 0x1001, 0x2002]
+    for addr in misaligned:
+        s.read(addr, 0)
+        assert s.write(addr, 0xFFFFFFFF) == 1
+    s.read(m.REG_IRQ_STATUS)
+    s.read(m.REG_OUTCOME_MAP)
+    s.read(m.REG_SLOT_BASE)
 
     s.note("write one to clear")
     code = codes.gross_code()
@@ -672,6 +685,41 @@ def test_cap_sweep(rng):
     return s
 
 
+def test_timing_jobs(rng):
+    """Jobs replayed by the timing tests at chosen deadlines and cycles: the same windows under two
+    banks that decide them differently, zero logicals so that no confidence pass follows convergence."""
+    s = start("timing_jobs", m.SMALL)
+    code = codes.small_codes()[2]
+    code.check_limits(mb_max=3, nb_max=6, z_max=4, slots=4)
+    priors = rng.integers(4, 13, size=(code.nb, code.z))
+    frames = 6000
+    detectors = (rng.random((frames, code.mb, code.z)) < 0.15).astype(np.uint8)
+    result = decode_batch(code, priors, detectors, norm=12, cap=8, logicals=0)
+    zero = np.zeros((code.mb, code.z), dtype=np.uint8)
+    picks = [zero]
+    counts = sorted({int(k) for k in result.iterations[result.converged] if k > 0})
+    assert len(counts) >= 4, "too few iteration counts among the converging jobs"
+    for k in counts[:4]:
+        hits = np.flatnonzero(result.converged & (result.iterations == k))
+        picks += [detectors[index] for index in hits[:2]]
+    misses = np.flatnonzero(~result.converged)
+    assert len(misses) >= 2, "every job converges"
+    picks += [detectors[index] for index in misses[:2]]
+    outcomes = [int(rng.integers(1, 1 << 16)) for _ in picks]
+
+    s.note("bank A: cap 8, threshold 0, no mask")
+    s.program(code, priors, norm=12, cap=8, logicals=0, threshold=0, mask=0)
+    s.enable()
+    for tag, (window, outcome) in enumerate(zip(picks, outcomes)):
+        s.job(code, window, outcome, tag=tag)
+    s.note("bank B: cap 2, every outcome bit checked")
+    s.program(code, priors, norm=10, cap=2, logicals=0, threshold=0, mask=0xFFFF)
+    for tag, (window, outcome) in enumerate(zip(picks, outcomes)):
+        s.job(code, window, outcome, tag=tag)
+    s.drain()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -692,6 +740,7 @@ TESTS = {
     "small_code": test_small,
     "full_size": test_full_size,
     "cap_sweep": test_cap_sweep,
+    "timing_jobs": test_timing_jobs,
 }
 
 
