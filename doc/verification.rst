@@ -200,9 +200,130 @@ testbenches (dv/unit) check the circulant shifter and the check-node array again
      - ties, equal inputs, zero and saturated Q, normalization for every factor, missing minima, inactive slots and
        lanes, random layers with the stored state
 
-Every test runs in the event-driven simulator. In CI Verilator builds only the reduced configuration and the unit
-testbenches, because a full-size Verilator build takes several minutes, so the full-size tests and most replays run
-in the event-driven simulator alone.
+Every test above runs in the event-driven simulator, and ``make test`` also runs the reduced-build tests in
+Verilator. ``make coverage`` runs them all again in Verilator, the full-size tests and replays on the full build and
+the others on the reduced build, together with the random regression below.
+
+Random-geometry regression
+--------------------------
+
+The random regression replays model-written sessions on random quasi-cyclic codes through the vector player, on the
+full build in Verilator. The model (dv/model/random_vectors.py) writes one vector file per seed and stops when the
+session holds the requested number of decided jobs. Each code is drawn as follows.
+
+.. list-table:: Random draws per code
+   :header-rows: 1
+
+   * - Quantity
+     - Drawn from
+   * - Z
+     - 2 to 64, with 64 in one draw of seven and a list of odd, prime and power-of-two values in two of five
+   * - MB, ROUNDS and BPR
+     - MB 1 to 8, ROUNDS any divisor of MB, BPR = MB / ROUNDS
+   * - NB
+     - 1 to 24 (24 in one draw of five), at least MB / 6
+   * - slots
+     - 1 to 12 per block-row on distinct block-columns, at random slot positions, with a column weight of at most a
+       drawn limit of 1 to 6. Unused slots hold random fields with the valid bit clear, and block-rows at and above MB
+       are cleared.
+   * - priors
+     - a channel value of 4 to 40 with a jitter of 3, uniform over -128 to 127, mostly large with some 127 and -128, or
+       0 to 8. Three codes in ten also get a single -128 or 127.
+   * - normalization, iteration cap
+     - 1 to 16, or one of 10, 12, 13, 14 and 16; cap 1 to 32, weighted toward 1 to 4, 31 and 32
+   * - logicals and supports
+     - 0 to 16 logicals, support density 0.02, 0.1 or 0.3
+   * - outcome map, check mask
+     - random rows or the identity, and a mask of 0, 0xFFFF or a random value
+   * - threshold
+     - a confidence value that the model gives for a converged job of the code, plus -1, 0 or +1, and in some codes 0
+       or a random value
+   * - errors per job
+     - independent column errors with 0 to 6 expected errors, or at a physical error rate of 0.05 or 0.2 in one job of
+       ten. The raw outcome is the clean outcome of the predicted correction, that word with one bit flipped, or a
+       random word.
+
+Every drawn code is checked against the commit rules of the interface specification by a function written from the
+rule table and by the model's own check, and both must find it legal. In one code of four the session then writes a
+copy of the code that breaks one rule (Z of 1 or 65, NB of 0 or 25, ROUNDS x BPR other than MB, BPR 0, a slot
+column at or above NB, a shift at or above Z, a repeated block-column, a column weight of seven, cap 0 or 33,
+normalization 0 or 17, 17 logicals), commits it and expects COMMIT_ERROR to hold the failed rules and the active bank
+to be kept. ``make model-test`` checks the draws over 150 codes.
+
+A session mixes the following at random: code switches by a commit between jobs while earlier jobs are still queued or
+decoding, commits with a job of the old bank half received (then a configuration write and a second commit, both
+refused), tag gaps, gaps of up to 600 cycles before a job, and register reads during traffic. The testbench adds up to
+two idle cycles before each beat, holds ``m_axis_tready_i`` high in three cycles of four, and stalls the decision
+stream (dv/tb/tb_stall_driver.sv) for 1 to 40 cycles or, in one stall of eight, for 200 to 3,000 cycles.
+
+Every decision beat is compared in full and in order with the model. After a drain, which happens at random and at
+the end of a session, the statistics are snapshot and all 22 snapshot registers, IRQ_STATUS and STATUS are compared.
+Some values depend on cycle timing, which the model does not describe, and are not compared:
+
+- While jobs are in flight only timing-free registers are read: STATUS bits 2:0 (bits 3:0 with a job known to be
+  open, and bits 0 and 2 while a commit may still be copying), the snapshot registers, the commit bits of IRQ_STATUS, COMMIT_ERROR, the shadow configuration and LLR table,
+  ID, CTRL and IRQ_ENABLE. The job-open and decoder-busy bits, the frame-error and tag-gap interrupt bits and the live
+  counters change at cycles that the ports do not show, so no snapshot is taken in traffic.
+- A job binds to a bank when ingest takes its first beat from the input slice, which the port does not show. A commit
+  is therefore issued only when a later accepted beat proves that every job sent so far has been taken: the third
+  beat of an open job (so mid-job commits need MB of at least 4), the third beat of the last job for a commit between
+  jobs, or a drain when the code has fewer than three block-rows.
+- DEADLINE is 4,095, so no job times out, and the session has no framing error or flush. Timeouts, deadlines,
+  framing and flush are covered by their own tests.
+
+.. list-table:: Random regression in CI (``make coverage``, ``RANDOM_SEEDS`` 1 to 8, ``RANDOM_JOBS`` 250)
+   :header-rows: 1
+
+   * - Seeds
+     - Decided jobs
+     - Iteration zero
+     - Converged before the cap
+     - Converged at the cap
+     - Not converged
+     - Accepted
+     - Codes
+   * - 1 to 8
+     - 2,002
+     - 579
+     - 306
+     - 49
+     - 1,068
+     - 562
+     - 93
+
+The CI seeds hold 14 commits with a job of the old bank open, 23 commits with old-bank jobs queued and new-bank jobs
+sent at once, and 16 refused commits. ``make random-vectors`` prints these counts for every seed. Every decision of the eight
+seeds matched in Verilator on the design with the input slice. After the registered APB read data and the decoder
+core timing changes were merged, the eight seeds and seeds 21 to 24 of 500 jobs were replayed in the event-driven
+simulator and every decision matched. Seeds 9 to 20 (3,002 decided jobs) matched in the event-driven simulator on
+the design with the input slice. The random regression has not yet been run in Verilator on the merged design.
+
+.. list-table:: Run times on the 8-core CI machine while other jobs loaded it (load average 30 to 100)
+   :header-rows: 1
+
+   * - Step
+     - Time
+   * - ``make random-vectors``, 8 seeds of 250 jobs
+     - 54 s
+   * - the random-code checks added to ``make model-test``
+     - 3.5 s
+   * - full-size Verilator build with coverage, in ``make coverage``
+     - 563 s (440 s in an earlier run at load average 40)
+   * - one random seed in Verilator, in ``make coverage``
+     - 1,364 to 1,832 s, eight seeds in parallel with other runs
+   * - ``make coverage``
+     - 3,336 s
+
+The full-size model, compiled at -O0 with coverage, ran 17,900 cycles in 91 s of CPU time (about 200 cycles per
+second), and the event-driven simulator ran 56,800 cycles in 64 s (about 900 per second), so the random regression
+takes about 330 s of CPU time per seed in Verilator. A build with the evaluation code at -O1 was started for
+comparison but had compiled 5 of about 600 files after 30 minutes under that load and was stopped, so whether -O1
+pays for its longer compile was not measured and -O0 was kept.
+
+``make random RANDOM_SEEDS="9 10 11" RANDOM_JOBS=1000`` runs a longer regression outside CI in the same build folder
+as ``make coverage``, so the full-size model is not built twice. ``RANDOM_TIMEOUT`` (3,600 s by default) bounds each
+seed's run. A seed that fails is listed in dv/known_issues.txt under its test name (``random_<seed>``), with the job,
+and stays in the seed list.
 
 Assertions
 ----------
@@ -266,11 +387,30 @@ Every proof passed when last run, in about two minutes with five proofs in paral
 Coverage
 --------
 
-``make coverage`` runs the Verilator tests (reduced build and unit testbenches) with line and branch coverage, merges
-the results, scores the RTL files only, applies the exclusions of dv/coverage_waivers.txt (each with its reason) and
-fails below 90%. When last measured it gave 100% of lines (801 of 801) and 98.9% of branches (562 of 568), and 34 of
-the 35 cover properties of the checkers were hit. An earlier run with the full-size build added
-(``COVERAGE_SIZES=small,full``) gave 99.2% and 98.9%, before the statistics clear was tested.
+``make coverage`` builds the reduced and the full-size design in Verilator with line and branch coverage, runs every
+test on the build it needs (the full-size tests, the full-size replays and the random regression on the full build,
+the rest on the reduced build), runs the unit testbenches, merges the results, scores the RTL files only, applies
+the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
+lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
+
+.. list-table:: Coverage (``make coverage``, seed 1, random seeds 1 to 8, design with the input slice)
+   :header-rows: 1
+
+   * - Runs
+     - Lines
+     - Branches
+   * - merged: reduced build, full-size build and unit testbenches
+     - 100% (797 of 797)
+     - 99.8% (566 of 567)
+   * - full-size build alone
+     - 98.7% (787 of 797)
+     - 98.6% (559 of 567)
+
+The figures were measured on the design with the input slice and before the registered APB read data and the
+decoder core timing changes were merged, and have not been measured since. The one branch not hit is an arm of the
+posterior unit (rtl/imb_posterior.sv, line 64). 28 of the 33 cover properties of the checkers were hit then. In that
+run the ``deadline`` and ``disable_commit`` tests still failed as known issues and left no coverage data, so the
+target failed on the missing data, not on the figures.
 
 Not yet run
 -----------

@@ -52,7 +52,7 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Paths from an input to an output in the same cycle, full size | none | `s_axis_tready_o` only, from TVALID, TUSER and TLAST | `make synth` |
 | Cells and area at full size | none stated | 1,087,641 cells, 53,841 registers, 13.81 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
-| RTL line and branch coverage, reduced build and unit testbenches | 90% | 100% lines, 98.9% branches | `make coverage` |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.7% and 98.6% on the full-size build alone (design with the input slice, before the registered read data) | `make coverage` |
 
 The comparison figures are given in doc/verification.rst. The timing figures are the synthesis estimate of the layout,
 taken from the timing report that `make synth` writes into its build folder. Layout, equivalence and gate-level
@@ -82,8 +82,12 @@ make mutants
 `make lint` runs Verilator with `-Wall` and slang on the full and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
-small-build tests in Verilator, `make coverage` measures line and branch coverage of the RTL from the Verilator
-runs and fails below 90%, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
+small-build tests in Verilator, `make coverage` builds the reduced and the full-size design in Verilator, runs the
+tests, the full-size replays and the random-geometry regression (8 seeds of 250 decided jobs) with line and branch
+coverage and fails below 90% of the merged figure, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
 depths), and `make mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
+
+A longer random regression runs outside CI with `make random RANDOM_SEEDS="9 10 11" RANDOM_JOBS=1000`, in the
+same build folder as `make coverage`.
 
 Known issues, missed targets and features not yet built are listed in dv/known_issues.txt.
