@@ -260,10 +260,11 @@ Every decision beat is compared in full and in order with the model. After a dra
 the end of a session, the statistics are snapshot and all 22 snapshot registers, IRQ_STATUS and STATUS are compared.
 Some values depend on cycle timing, which the model does not describe, and are not compared:
 
-- While jobs are in flight only timing-free registers are read: STATUS bits 2:0 (bits 3:0 with a job known to be
-  open, and bits 0 and 2 while a commit may still be copying), the snapshot registers, the commit bits of IRQ_STATUS, COMMIT_ERROR, the shadow configuration and LLR table,
-  ID, CTRL and IRQ_ENABLE. The job-open and decoder-busy bits, the frame-error and tag-gap interrupt bits and the live
-  counters change at cycles that the ports do not show, so no snapshot is taken in traffic.
+- While jobs are in flight only timing-free registers are read: STATUS bits 2:0 (bits 3:0 with a job known to be open,
+  and bits 0 and 2 while a commit may still be copying), the snapshot registers, the commit bits of IRQ_STATUS,
+  COMMIT_ERROR, the shadow configuration and LLR table, ID, CTRL and IRQ_ENABLE. The job-open and decoder-busy bits,
+  the frame-error and tag-gap interrupt bits and the live counters change at cycles that the ports do not show, so no
+  snapshot is taken in traffic.
 - A job binds to a bank when ingest takes its first beat from the input slice, which the port does not show. A commit
   is therefore issued only when a later accepted beat proves that every job sent so far has been taken: the third
   beat of an open job (so mid-job commits need MB of at least 4), the third beat of the last job for a commit between
@@ -292,11 +293,11 @@ Some values depend on cycle timing, which the model does not describe, and are n
      - 93
 
 The CI seeds hold 14 commits with a job of the old bank open, 23 commits with old-bank jobs queued and new-bank jobs
-sent at once, and 16 refused commits. ``make random-vectors`` prints these counts for every seed. Every decision of the eight
-seeds matched in Verilator on the design with the input slice. After the registered APB read data and the decoder
-core timing changes were merged, the eight seeds and seeds 21 to 24 of 500 jobs were replayed in the event-driven
-simulator and every decision matched. Seeds 9 to 20 (3,002 decided jobs) matched in the event-driven simulator on
-the design with the input slice. The random regression has not yet been run in Verilator on the merged design.
+sent at once, and 16 refused commits. ``make random-vectors`` prints these counts for every seed. Every decision of
+the eight seeds matched in Verilator on the design with the input slice. After the registered APB read data and the
+decoder core timing changes were merged, the eight seeds and seeds 21 to 24 of 500 jobs were replayed in the event-
+driven simulator and every decision matched. Seeds 9 to 20 (3,002 decided jobs) matched in the event-driven simulator
+on the design with the input slice. The random regression has not yet been run in Verilator on the merged design.
 
 .. list-table:: Run times on the 8-core CI machine while other jobs loaded it (load average 30 to 100)
    :header-rows: 1
@@ -315,10 +316,10 @@ the design with the input slice. The random regression has not yet been run in V
      - 3,336 s
 
 The full-size model, compiled at -O0 with coverage, ran 17,900 cycles in 91 s of CPU time (about 200 cycles per
-second), and the event-driven simulator ran 56,800 cycles in 64 s (about 900 per second), so the random regression
-takes about 330 s of CPU time per seed in Verilator. A build with the evaluation code at -O1 was started for
-comparison but had compiled 5 of about 600 files after 30 minutes under that load and was stopped, so whether -O1
-pays for its longer compile was not measured and -O0 was kept.
+second), and the event-driven simulator ran 56,800 cycles in 64 s (about 900 per second), so one seed of the random
+regression (50,000 to 75,000 cycles) takes 250 to 380 s of CPU time in Verilator. A build with the evaluation code at
+-O1 was started for comparison but had compiled 5 of about 600 files after 30 minutes under that load and was stopped,
+so whether -O1 pays for its longer compile was not measured and -O0 was kept.
 
 ``make random RANDOM_SEEDS="9 10 11" RANDOM_JOBS=1000`` runs a longer regression outside CI in the same build folder
 as ``make coverage``, so the full-size model is not built twice. ``RANDOM_TIMEOUT`` (3,600 s by default) bounds each

@@ -448,7 +448,8 @@ class RandomSession(vectors.Session):
             self.read(m.REG_THRESHOLD)
         elif choice == 4:
             code = self.draw.code
-            self.read(m.REG_LLR_BASE + int(self.rng.integers(code.nb)) * 64 + 4 * int(self.rng.integers((code.z + 3) // 4)))
+            column, word = int(self.rng.integers(code.nb)), int(self.rng.integers((code.z + 3) // 4))
+            self.read(m.REG_LLR_BASE + column * 64 + 4 * word)
         else:
             self.read(m.REG_ID)
             self.read(m.REG_CTRL)
