@@ -295,9 +295,9 @@ Some values depend on cycle timing, which the model does not describe, and are n
 The CI seeds hold 14 commits with a job of the old bank open, 23 commits with old-bank jobs queued and new-bank jobs
 sent at once, and 16 refused commits. ``make random-vectors`` prints these counts for every seed. Every decision of
 the eight seeds matched in Verilator on the design with the input slice. After the registered APB read data and the
-decoder core timing changes were merged, the eight seeds and seeds 21 to 24 of 500 jobs were replayed in the event-
-driven simulator and every decision matched. Seeds 9 to 20 (3,002 decided jobs) matched in the event-driven simulator
-on the design with the input slice. The random regression has not yet been run in Verilator on the merged design.
+decoder core timing changes were merged, seeds 1 to 20 of 250 jobs and seeds 21 to 24 of 500 jobs (7,004 decided jobs)
+were replayed in the event-driven simulator and every decision matched. On the merged design all eight seeds then
+matched in Verilator as well (``make random``). Seed 1 ran 58,400 cycles in 312 s of CPU time.
 
 .. list-table:: Run times on the 8-core CI machine while other jobs loaded it (load average 30 to 100)
    :header-rows: 1
@@ -314,6 +314,10 @@ on the design with the input slice. The random regression has not yet been run i
      - 1,364 to 1,832 s, eight seeds in parallel with other runs
    * - ``make coverage``
      - 3,336 s
+   * - ``make random``, seed 1, merged design, full-size build included
+     - 758 s (build 415 s)
+   * - ``make random``, seeds 2 to 8 in parallel, build reused
+     - 546 s
 
 The full-size model, compiled at -O0 with coverage, ran 17,900 cycles in 91 s of CPU time (about 200 cycles per
 second), and the event-driven simulator ran 56,800 cycles in 64 s (about 900 per second), so one seed of the random
