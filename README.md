@@ -52,7 +52,7 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
 | Cells and area at full size | none stated | 1,088,388 cells, 56,072 registers, 13.99 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
-| RTL line and branch coverage, reduced build and unit testbenches | 90% | 100% lines, 98.9% branches | `make coverage` |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.7% and 98.6% on the full-size build alone (design with the input slice, before the registered read data) | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 290,817 cells, 17,518 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 322,747 standard cells and 6 SRAM macros, 3.98 mm2 of cells in a 7.52 mm2 core, 52.9% utilization | `make pnr` |
 | Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 0.675 ns / 5.842 ns | `make pnr` |
@@ -96,8 +96,9 @@ make mutants
 `make lint` runs Verilator with `-Wall` and slang on the full and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
-small-build tests in Verilator, `make coverage` measures line and branch coverage of the RTL from the Verilator
-runs and fails below 90%, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
+small-build tests in Verilator, `make coverage` builds the reduced and the full-size design in Verilator, runs the
+tests, the full-size replays and the random-geometry regression (8 seeds of 250 decided jobs) with line and branch
+coverage and fails below 90% of the merged figure, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
 depths), and `make mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
 
 `make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock
@@ -105,5 +106,8 @@ OpenROAD-flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), che
 routed netlist equal to the RTL and replays one test on the synthesized and the routed netlist. It takes about an
 hour on a loaded 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
 tools/ (tools/tools.mk, tools/README.rst).
+
+A longer random regression runs outside CI with `make random RANDOM_SEEDS="9 10 11" RANDOM_JOBS=1000`, in the
+same build folder as `make coverage`.
 
 Known issues, missed targets and features not yet built are listed in dv/known_issues.txt.
