@@ -17,11 +17,13 @@ all: lint elab test
 
 ci: lint elab test coverage formal mutants
 
-# lint of every shipped build
+# lint of every build: full, layout and reduced
 lint:
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) --top-module imb_top
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/imb_layout.f --top-module imb_top
 	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SMALL_F) --top-module imb_top
 	slang --quiet -f $(RTL_F) --top imb_top
+	slang --quiet -f rtl/imb_layout.f --top imb_top
 	slang --quiet -f $(SMALL_F) --top imb_top
 
 # structural check of the full build

@@ -6,10 +6,10 @@ It runs layered normalized min-sum belief propagation on run-time loaded quasi-c
 logical Pauli-frame correction, a convergence flag, an iteration count and a confidence metric.
 
 ```
- s_axis --> ingest --> window 0/1 ---------------------+            +--> decision --> out FIFO --> m_axis
-              |  framing, tag and round checks,        |            |       ^
-              |  detector XOR, bank binding            v            |       |
-              |                                 decoder core -------+   statistics
+ s_axis --> input slice --> ingest --> window 0/1 -----+            +--> decision --> out FIFO --> m_axis
+                              |  framing, tag and      |            |       ^
+                              |  round checks, XOR     v            |       |
+                              |                 decoder core -------+   statistics
   APB --> register file <--> code store (2 banks)      |
                               geometry, slots,         |
                               LLR and support tables   |
@@ -76,7 +76,7 @@ described in doc/verification.rst, and the tools that run them, with their versi
 
 | Folder | Contents |
 |---|---|
-| rtl/ | SystemVerilog RTL, file lists (`imb.f` full build, `imb_small.f` reduced build for proofs), lint waivers |
+| rtl/ | SystemVerilog RTL, file lists (`imb.f` full build, `imb_layout.f` layout build, `imb_small.f` reduced build for proofs), lint waivers |
 | dv/ | reference model and test codes (model/), top-level testbench (tb/), unit testbenches (unit/), bound checkers (sva/), planted faults (mutants/), proofs (formal/) |
 | doc/ | interface and architecture specifications, verification plan, design review |
 | sw/ | C register header |
@@ -93,7 +93,7 @@ make -j5 formal
 make mutants
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the full and the reduced build, `make elab` runs the
+`make lint` runs Verilator with `-Wall` and slang on the full, the layout and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
 small-build tests in Verilator, `make coverage` builds the reduced and the full-size design in Verilator, runs the
