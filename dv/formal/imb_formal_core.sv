@@ -537,7 +537,7 @@ module imb_formal_core
 
     always_comb begin
       for (int col = 0; col < NB_MAX; col++) begin
-        code_columns[col] = (NB_W'(col) < u_core.job_cfg.geometry.nb);
+        code_columns[col] = (NB_W'(col) < u_core.job_cfg_q.geometry.nb);
       end
     end
 

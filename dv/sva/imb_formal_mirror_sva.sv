@@ -382,7 +382,7 @@ bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
     .verdict_valid(u_convergence.verdict_valid_q),
     .core_hold((state_q == CORE_FINISH) || ((state_q == CORE_TOKEN) && (token_q.status == STATUS_DECODED))),
     .post_we(u_posterior.post_we),
-    .job_nb(job_cfg.geometry.nb)
+    .job_nb(job_cfg_q.geometry.nb)
 );
 
 bind imb_code_store imb_formal_store_mirror_sva u_formal_store_mirror_sva (
