@@ -53,10 +53,10 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Cells and area at full size | none stated | 1,087,641 cells, 53,841 registers, 13.81 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | RTL line and branch coverage, reduced build and unit testbenches | 90% | 100% lines, 98.9% branches | `make coverage` |
-| Cells of the layout build, synthesis | none stated | 290,817 cells, 17,518 registers, 6 SRAM macros | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 322,747 standard cells and 6 SRAM macros, 3.98 mm2 of cells in a 7.52 mm2 core, 52.9% utilization | `make pnr` |
-| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 0.675 ns / 5.842 ns | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.398 ns / 0.195 ns | `make pnr` |
+| Cells of the layout build, synthesis | none stated | 293,725 cells, 19,033 registers, 6 SRAM macros | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 325,411 standard cells and 6 SRAM macros, 4.05 mm2 of cells in a 7.75 mm2 core, 52.4% utilization | `make pnr` |
+| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 0.782 ns / 6.142 ns | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.393 ns / 0.180 ns | `make pnr` |
 | Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
 | Routed netlist against the RTL, layout build | proved equal | proved equal, six macros compared at their pins | `make pnr` |
 | Replay of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched, no x or z on a control output after reset | `make pnr` |
@@ -66,11 +66,11 @@ of the layout, taken from the timing report that `make synth` writes into its bu
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64), not of the full
 build. The full build, at about 1.09 million cells, is only synthesized and timed (`make synth`), because its layout
-would take the flow several times as long as the layout build's, which already takes about half an hour. The layout
-build keeps every unit and the whole structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about
-291,000 cells, and its LLR and support tables map to six SRAM macros through the RAM wrapper's own mapping. Its
-timing is a sign-off of that structure at 64 MHz, not of the full-size wire lengths. The steps of `make pnr` are
-described in doc/verification.rst, and the tools that run them, with their versions, in tools/README.rst.
+would take the flow several times as long as the layout build's, which takes 15 to 30 minutes. The layout build
+keeps every unit and the whole structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 294,000
+cells, and its LLR and support tables map to six SRAM macros through the RAM wrapper's own mapping. Its timing is a
+sign-off of that structure at 64 MHz, not of the full-size wire lengths. The steps of `make pnr` are described in
+doc/verification.rst, and the tools that run them, with their versions, in tools/README.rst.
 
 ## Repository
 
@@ -100,10 +100,10 @@ small-build tests in Verilator, `make coverage` measures line and branch coverag
 runs and fails below 90%, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
 depths), and `make mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
 
-`make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock
-OpenROAD-flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the
-routed netlist equal to the RTL and replays one test on the synthesized and the routed netlist. It takes about an
-hour on a loaded 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
+`make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock OpenROAD-
+flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the routed
+netlist equal to the RTL and replays one test on the synthesized and the routed netlist. It takes 30 to 60 minutes
+on a shared 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
 tools/ (tools/tools.mk, tools/README.rst).
 
 Known issues, missed targets and features not yet built are listed in dv/known_issues.txt.
