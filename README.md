@@ -6,10 +6,10 @@ It runs layered normalized min-sum belief propagation on run-time loaded quasi-c
 logical Pauli-frame correction, a convergence flag, an iteration count and a confidence metric.
 
 ```
- s_axis --> ingest --> window 0/1 ---------------------+            +--> decision --> out FIFO --> m_axis
-              |  framing, tag and round checks,        |            |       ^
-              |  detector XOR, bank binding            v            |       |
-              |                                 decoder core -------+   statistics
+ s_axis --> input slice --> ingest --> window 0/1 -----+            +--> decision --> out FIFO --> m_axis
+                              |  framing, tag and      |            |       ^
+                              |  round checks, XOR     v            |       |
+                              |                 decoder core -------+   statistics
   APB --> register file <--> code store (2 banks)      |
                               geometry, slots,         |
                               LLR and support tables   |
@@ -46,13 +46,13 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Worst-case decision latency at full size, 32 iterations, jobs every 512 cycles | 448 cycles | 319 cycles | `make test` (test `latency`) |
 | Job period with ingest overlapping decode, 8-round jobs | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `throughput`) |
 | Iteration length at full size | 12 cycles | 8 cycles | `make test` (test `latency`) |
-| Clock at the slow corner, full size, synthesis estimate, register to register | 64 MHz | met with 0.12 ns to spare (`u_core.job_q` to `u_core.u_convergence.verdict_converged_q`) | `make synth` |
-| Clock at the slow corner, full size, synthesis estimate, input to register | 64 MHz | met with 0.86 ns to spare (`paddr_i` to `u_code_store.cfg_q`) | `make synth` |
-| Clock at the slow corner, full size, synthesis estimate, register to output | 64 MHz | met with 0.18 ns to spare (ingest descriptor FIFO to `s_axis_tready_o`) | `make synth` |
-| Paths from an input to an output in the same cycle, full size | none | `s_axis_tready_o` only, from TVALID, TUSER and TLAST | `make synth` |
-| Cells and area at full size | none stated | 1,087,641 cells, 53,841 registers, 13.81 mm2 | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 1.46 ns to spare | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate | 64 MHz | 1.46 ns to spare (`u_core.layer_s2_q` to the check-node minimum groups) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 1.52 ns (`paddr_i` to the LLR table copy) and 4.89 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
+| Cells and area at full size | none stated | 1,088,388 cells, 56,072 registers, 13.99 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
-| RTL line and branch coverage, reduced build and unit testbenches | 90% | 100% lines, 98.9% branches | `make coverage` |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.7% and 98.6% on the full-size build alone (design with the input slice, before the registered read data) | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 293,725 cells, 19,033 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 325,411 standard cells and 6 SRAM macros, 4.05 mm2 of cells in a 7.75 mm2 core, 52.4% utilization | `make pnr` |
 | Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 0.782 ns / 6.142 ns | `make pnr` |
@@ -76,7 +76,7 @@ doc/verification.rst, and the tools that run them, with their versions, in tools
 
 | Folder | Contents |
 |---|---|
-| rtl/ | SystemVerilog RTL, file lists (`imb.f` full build, `imb_small.f` reduced build for proofs), lint waivers |
+| rtl/ | SystemVerilog RTL, file lists (`imb.f` full build, `imb_layout.f` layout build, `imb_small.f` reduced build for proofs), lint waivers |
 | dv/ | reference model and test codes (model/), top-level testbench (tb/), unit testbenches (unit/), bound checkers (sva/), planted faults (mutants/), proofs (formal/) |
 | doc/ | interface and architecture specifications, verification plan, design review |
 | sw/ | C register header |
@@ -93,11 +93,12 @@ make -j5 formal
 make mutants
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the full and the reduced build, `make elab` runs the
+`make lint` runs Verilator with `-Wall` and slang on the full, the layout and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
-small-build tests in Verilator, `make coverage` measures line and branch coverage of the RTL from the Verilator
-runs and fails below 90%, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
+small-build tests in Verilator, `make coverage` builds the reduced and the full-size design in Verilator, runs the
+tests, the full-size replays and the random-geometry regression (8 seeds of 250 decided jobs) with line and branch
+coverage and fails below 90% of the merged figure, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
 depths), and `make mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
 
 `make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock OpenROAD-
@@ -105,5 +106,8 @@ flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the f
 netlist equal to the RTL and replays one test on the synthesized and the routed netlist. It takes 30 to 60 minutes
 on a shared 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
 tools/ (tools/tools.mk, tools/README.rst).
+
+A longer random regression runs outside CI with `make random RANDOM_SEEDS="9 10 11" RANDOM_JOBS=1000`, in the
+same build folder as `make coverage`.
 
 Known issues, missed targets and features not yet built are listed in dv/known_issues.txt.
