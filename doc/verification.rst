@@ -450,6 +450,6 @@ own mapping of arrays over 4,096 bits. The target runs these steps in order and 
    (``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``, ``m_axis_tlast_o``) is x or z
    in any cycle after reset.
 
-Every step passed in the last run, on the RTL of commit 225925f, and its figures are given in the results table of
+Every step passed in the last run, on the RTL of commit cdd6725, and its figures are given in the results table of
 the README. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF timing were not run.
 Open points are kept in dv/known_issues.txt.

@@ -53,10 +53,10 @@ The interface is specified in doc/interface.rst and the microarchitecture in doc
 | Cells and area at full size | none stated | 1,088,388 cells, 56,072 registers, 13.99 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.7% and 98.6% on the full-size build alone (design with the input slice, before the registered read data) | `make coverage` |
-| Cells of the layout build, synthesis | none stated | 293,725 cells, 19,033 registers, 6 SRAM macros | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 325,411 standard cells and 6 SRAM macros, 4.05 mm2 of cells in a 7.75 mm2 core, 52.4% utilization | `make pnr` |
-| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 0.782 ns / 6.142 ns | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.393 ns / 0.180 ns | `make pnr` |
+| Cells of the layout build, synthesis | none stated | 294,333 cells, 19,151 registers, 6 SRAM macros | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 328,276 standard cells and 6 SRAM macros, 4.08 mm2 of cells in a 7.75 mm2 core, 52.6% utilization | `make pnr` |
+| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.375 ns / 6.164 ns | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.468 ns / 0.196 ns | `make pnr` |
 | Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
 | Routed netlist against the RTL, layout build | proved equal | proved equal, six macros compared at their pins | `make pnr` |
 | Replay of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched, no x or z on a control output after reset | `make pnr` |
