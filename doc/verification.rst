@@ -406,24 +406,22 @@ the rest on the reduced build), runs the unit testbenches, merges the results, s
 the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
 lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
 
-.. list-table:: Coverage (``make coverage``, seed 1, random seeds 1 to 8, design with the input slice)
+.. list-table:: Coverage (``make coverage`` in the final CI run, seed 1, random seeds 1 to 8)
    :header-rows: 1
 
    * - Runs
      - Lines
      - Branches
-   * - merged: reduced build, full-size build and unit testbenches
-     - 100% (797 of 797)
-     - 99.8% (566 of 567)
-   * - full-size build alone
-     - 98.7% (787 of 797)
-     - 98.6% (559 of 567)
+   * - merged: reduced build, full-size build and unit testbenches (55 runs)
+     - 100% (835 of 835)
+     - 99.8% (589 of 590)
+   * - full-size build alone (26 runs)
+     - 98.8% (825 of 835)
+     - 98.6% (582 of 590)
 
-The figures were measured on the design with the input slice and before the registered APB read data and the
-decoder core timing changes were merged, and have not been measured since. The one branch not hit is an arm of the
-posterior unit (rtl/imb_posterior.sv, line 64). 28 of the 33 cover properties of the checkers were hit then. In that
-run the ``deadline`` and ``disable_commit`` tests still failed as known issues and left no coverage data, so the
-target failed on the missing data, not on the figures.
+The one branch not hit is the then-arm of the test on line 64 of rtl/imb_posterior.sv. All 34 cover properties of
+the checkers were hit. The cover of a check-node clear with layers in flight was replaced by an assertion that no
+clear meets a layer in flight, because the core starts a job only with an empty pipeline (the ``core_idle`` proof).
 
 Sign-off
 --------

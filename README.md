@@ -64,7 +64,7 @@ register-to-register path of the full build that stays 0.04 ns short of the 1.5 
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
 | Cells and area at full size | none stated | 1,088,388 cells, 56,072 registers, 13.99 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
-| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.7% and 98.6% on the full-size build alone (design with the input slice, before the registered read data) | `make coverage` |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.8% and 98.6% on the full-size build alone | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 294,333 cells, 19,151 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 328,276 standard cells and 6 SRAM macros, 4.08 mm2 of cells in a 7.75 mm2 core, 52.6% utilization | `make pnr` |
 | Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.375 ns / 6.164 ns | `make pnr` |
