@@ -332,6 +332,35 @@ as ``make coverage``, so the full-size model is not built twice. ``RANDOM_TIMEOU
 seed's run. A seed that fails is listed in dv/known_issues.txt under its test name (``random_<seed>``), with the job,
 and stays in the seed list.
 
+CI run time
+-----------
+
+``.ci/run`` was run on a clean clone with an empty home folder on the 8-core machine with no other work, and records
+the wall time of each target in build/times.txt.
+
+.. list-table:: Wall time of the CI targets (``.ci/run``, clean clone, idle 8-core machine)
+   :header-rows: 1
+
+   * - Target
+     - Time
+   * - ``make lint``
+     - 64 s
+   * - ``make elab``
+     - 1 s
+   * - ``make test``
+     - 124 s
+   * - ``make coverage``
+     - 583 s
+   * - ``make -j5 formal``
+     - 1,414 s
+   * - ``make mutants``
+     - 528 s
+   * - total
+     - 2,714 s (45 minutes)
+
+The run misses the half-hour aim by about 15 minutes. ``make formal`` takes half of it, and the full convergence
+proof at Z 3 is its longest task.
+
 Assertions
 ----------
 
