@@ -12,8 +12,9 @@ Parameters
 ----------
 
 The full build, the layout build and the reduced build used for proofs differ only in the package limits below. The
-register map and the stream layouts are the same in all three. In the layout and reduced builds the geometry fields
-are held at the widths their limits need, so a larger value written there is truncated.
+register map and the stream layouts are the same in all three. In the layout and reduced builds the geometry fields,
+the commit rounds and the commit mask are held at the widths their limits need, so a larger value written there is
+truncated.
 
 .. list-table::
    :header-rows: 1
@@ -163,8 +164,9 @@ Framing
 
 A job is MB beats, sent as ROUNDS rounds of BEATS_PER_ROUND (BPR) beats, with ROUNDS x BPR = MB. Beat k of the job
 (counting from 0) carries block-row k of the syndrome window in ``TDATA[Z-1:0]``. Data bits at and above Z are
-ignored. Beat k belongs to round k / BPR, and its expected round index is that round modulo 8. TLAST must be set on
-beat MB-1 and on no other beat of the job.
+ignored. Beat k belongs to round k / BPR, and its expected round index is the round number (the round index rule of
+the sliding-window mode gives the same values for the at most eight rounds of a job). TLAST must be set on beat MB-1
+and on no other beat of the job.
 
 .. list-table:: TUSER fields
    :header-rows: 1
@@ -334,6 +336,177 @@ Backpressure on ``m_axis`` fills the output FIFO (4 beats), then holds the decod
 buffers, then the input slice, and finally holds ``s_axis_tready_o`` low. Deadline counters do not advance while the
 output FIFO is full, so a stall of the decision stream never turns queued jobs into timeouts.
 
+Sliding-window mode
+-------------------
+
+In sliding-window mode a distillation attempt that is longer than the loaded window is decoded as a chain of
+overlapping windows, and it still yields exactly one decision beat. The mode is a property of the configuration bank:
+``CFG_SLIDING.enable`` of the bank that an attempt binds to decides how the attempt is framed and decoded. With the
+enable clear the block behaves as described in the rest of this specification, and every rule of this section that
+mentions an attempt reads as a job.
+
+Windows and attempts
+~~~~~~~~~~~~~~~~~~~~
+
+The loaded code describes one window of W = ROUNDS rounds (MB = W x BPR block-rows), and every window of an attempt
+is decoded with it. An attempt is R = W + k C rounds for some k >= 0, where C is ``CFG_SLIDING.commit_rounds``. It is
+decoded as k + 1 windows: window j covers rounds j C to j C + W - 1. Windows 0 to k - 1 are middle windows, and
+window k is the final window. The rounds are sent in order as one stream of beats with one tag, TLAST on the last beat
+of the attempt only, and the raw-outcome word in that beat.
+
+Window 0 is received as a job is: beat k of the window (k from 0 to MB - 1) carries block-row k. Each later window
+receives only its C new rounds, whose beats carry block-rows (W - C) BPR to MB - 1 of that window in order. The other
+block-rows of a later window, 0 to (W - C) BPR - 1, are the carry of the window before it (below). A beat that
+carries block-row MB - 1 ends its window.
+
+Detector formation runs on across windows: the detector bits of a beat of round n >= 1 of the attempt are its raw
+bits XOR the raw bits of the beat at the same position of round n - 1, whichever window that round belongs to. Only
+round 0 of the attempt takes its raw bits as detector bits.
+
+Round index
+~~~~~~~~~~~
+
+The round index in TUSER is 0 for the first round of an attempt or job only. Round n >= 1 carries the index
+((n - 1) mod 7) + 1, so the indices run 0, 1, 2, ..., 7, 1, 2, ..., 7, 1, and so on. For a job of at most eight
+rounds this is the round number itself, as in window mode. A beat of a later round can therefore never be taken for
+the start of an attempt after a reset, a flush or a frame error.
+
+Carry
+~~~~~
+
+When the decoder has finished the iterations of a middle window j, it forms the carry into window j + 1 from the
+window's final posteriors. The final posteriors are those at the end of the converged iteration, after the iteration
+cap, or the priors for a window decided at iteration zero. For every retained block-row r = C BPR to MB - 1 and every
+lane i below Z, block-row r - C BPR of window j + 1 receives the detector bit of block-row r, lane i, of window j, XOR
+the hard decisions of column lane (i + s) mod Z of block-column c, over every valid slot (c, s) of block-row r whose
+block-column c is set in ``CFG_COMMIT_MASK``. The carry therefore removes the syndrome of the committed part of the
+correction from the detector bits that window j + 1 decodes again. A window that follows a middle window is decoded
+only when both its new rounds and its carry are complete, and its zero-syndrome flag covers the carried block-rows.
+Posteriors start from the priors in every window.
+
+Attempt result
+~~~~~~~~~~~~~~
+
+Each window is decoded as a job is: initialization, iterations to convergence or the cap with the check-only sweep,
+iteration-zero decision, and the confidence pass. The confidence pass of a middle window runs over the block-columns
+set in ``CFG_COMMIT_MASK`` only: its correction bit l is the parity of the hard decisions over the support of logical
+l within those block-columns, and its confidence is the least, over the loaded logicals, of the least posterior
+magnitude over that part of the support (127 for an empty part). The final window's pass runs over every block-column,
+as in window mode. A window decided at iteration zero contributes correction 0, confidence 127, converged 1 and
+iteration count 0.
+
+The decision of an attempt that is decoded to its end carries status decoded and
+
+- correction: the XOR of the corrections of all its windows,
+- confidence: the least of the confidences of all its windows,
+- converged: 1 when every window converged,
+- iterations: the largest iteration count of any window.
+
+The outcome map, the check mask, the threshold and the accept rule apply to these fields unchanged. For an attempt of
+one window (k = 0) the decision is that of a job.
+
+Framing in sliding mode
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The framing rules a, b and d of the framing table apply to every window of an attempt, rule d to any TLAST on a beat
+that does not end a window. Rule e and the good rule become:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Beat presented with an attempt open
+     - Outcome
+   * - middle
+     - a beat that ends a window, without TLAST
+     - The beat is taken, the window is handed to the decoder as a middle window, and the attempt goes on with the
+       next window. This is not a frame error.
+   * - good
+     - a beat that ends a window, with TLAST
+     - The attempt is closed normally. Its last window is the final window.
+
+The expected round index follows the round index rule above across windows. Any frame error (rules a, b and d, a
+flush, or a reset) ends the whole attempt: an attempt closed by rules a, b or d or by a flush yields exactly one
+decision beat with status frame error, and the windows of it that were already decoded are discarded. The outcome word
+of that decision is the one of a TLAST beat taken under rule d, and 0 otherwise.
+
+Besides the conditions of the acceptance section, a beat that ends a window is taken only when
+
+- the beat ends a middle window, or it ends the final window of an attempt of more than one window, and the window
+  buffer other than the one that the window is written into is free, and
+- for the final window, the admission rule holds.
+
+The other window buffer is free once the window before (of the same attempt) has had its carry written, or, for
+window 0, once the job or attempt before it has been decided. Taking the beat that ends a middle window binds that
+other buffer to the attempt's next window. Beats of the next window's new rounds are then taken without waiting.
+
+Arrival rule and window time
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window time of bank b is
+
+    T(b) = J(b) + MB + D = 16 + 2 NB + (cap + 1) max(MB, D) + MB + 4 D
+
+cycles. It bounds the time from the acceptance at the port of the beat that ends a middle window to the cycle in
+which the decoder has finished that window (carry written and confidence pass done), when the decoder is idle at the
+acceptance. The arrival rule of sliding mode asks that the beats that end consecutive windows (of one attempt, and
+the final window of one attempt and window 0 of the next) are accepted at the port at least T(b) cycles apart. Under
+this rule and without output backpressure every window finds the decoder idle, no beat that ends a window waits for a
+window buffer, and every attempt is decided within J(b) cycles of the acceptance of its last beat at the port, as a
+job is (340 cycles at full size with a cap of 32, against the requirement of 448).
+
+At full size (MB 8, NB 24, D 4) with a cap of 32, T(b) is 352 cycles. With rounds every 64 cycles and BPR 1 the
+window period is 64 C cycles, so the rule holds for C >= 6. A smaller C, or two beats per round (W 4 and C at most 3
+at full size), needs a lower cap: the largest cap that the rule allows is the largest cap with T(b) <= 64 C at one
+round every 64 cycles, for example 28 for BPR 1 and C 5, and 12 for BPR 2, W 4 and C 3.
+
+Overrun
+~~~~~~~
+
+An overrun is a window j >= 1 of an attempt whose ending beat is at the head of the input slice while the decoder has
+not yet written the carry of window j - 1. The beat waits until the carry is written, the attempt goes on under
+backpressure, and nothing is dropped, but its latency bound no longer holds. Each overrun window sets
+``IRQ_STATUS.overrun`` and counts once in the overrun counter, in the first cycle in which its ending beat waits for the
+carry.
+
+Errors and commands during an attempt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on an open attempt
+   * - frame error (rules a, b, d) in any window
+     - The attempt is closed as one frame-error decision, its decoded windows are discarded, and ingest follows the
+       rule's own next state (idle, discard).
+   * - ``CMD.flush``
+     - As for a job: the attempt is closed as a frame error with outcome 0, and ingest discards up to the next TLAST.
+       Beats of later rounds of the flushed attempt never carry round index 0, so none of them can start an attempt.
+   * - ``CTRL.enable`` cleared
+     - The attempt runs to its end. No attempt or job starts until the enable is set again.
+   * - commit of a new bank
+     - The attempt keeps the bank it bound to at its first beat for all its windows. The commit drains until its
+       decision has been written to the output FIFO.
+   * - deadline expiry
+     - The deadline of an attempt starts when its last beat is taken, as a job's does. Its middle windows have all
+       written their carry by then, so the expiry ends the final window, and the attempt is decided as a timeout.
+   * - reset
+     - The attempt is discarded without a decision. Its later beats carry round indices other than 0 and are dropped up
+       to and including the attempt's TLAST beat.
+   * - output backpressure
+     - Windows are decoded and carried as usual until the decoder holds a finished result that the decision unit
+       cannot take. Ingest then stops at the first beat that needs a window buffer.
+   * - overrun
+     - As described above. The attempt is decided normally.
+
+Statistics of sliding mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The window counter counts every window that the decoder finishes decoding: every middle window, and the final window
+of every attempt, and every job, whose decision has status decoded. It counts when the decoder finishes the window, so
+a snapshot taken with an attempt in flight can include its middle windows. The overrun counter counts overruns.
+
 Registers
 ---------
 
@@ -391,17 +564,17 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - IRQ_STATUS
      - W1C
      - 0
-     - bit 0 commit done, bit 1 commit error, bit 2 frame error, bit 3 tag gap, bit 4 timeout
+     - bit 0 commit done, bit 1 commit error, bit 2 frame error, bit 3 tag gap, bit 4 timeout, bit 5 overrun
    * - 0x014
      - IRQ_ENABLE
      - RW
      - 0
-     - bits 4:0 enable the matching IRQ_STATUS bits
+     - bits 5:0 enable the matching IRQ_STATUS bits
    * - 0x018
      - COMMIT_ERROR
      - RO
      - 0
-     - bits 7:0 rules failed by the last refused commit
+     - bits 8:0 rules failed by the last refused commit
    * - 0x020 to 0x034
      - STAT_*
      - RO
@@ -412,6 +585,16 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RO
      - 0
      - snapshot of the confidence histogram bins
+   * - 0x084
+     - STAT_WINDOWS
+     - RO
+     - 0
+     - snapshot of the window counter
+   * - 0x088
+     - STAT_OVERRUNS
+     - RO
+     - 0
+     - snapshot of the overrun counter
    * - 0x100
      - CFG_GEOMETRY
      - RW
@@ -432,6 +615,16 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RW
      - 432
      - bits 11:0 deadline in cycles
+   * - 0x114
+     - CFG_SLIDING
+     - RW
+     - 0
+     - bit 0 sliding-window enable, bits 7:4 commit rounds C
+   * - 0x118
+     - CFG_COMMIT_MASK
+     - RW
+     - 0
+     - bits 23:0, bit c set when block-column c is committed by a middle window
    * - 0x140 + 4 i
      - CFG_OUTCOME_MAP_i
      - RW
@@ -458,7 +651,7 @@ writes. The table contents are not reset. A C header for software (sw/imb_regs.h
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. IRQ_STATUS bits are set by their events and cleared by
 writing 1. Frame error and tag gap are set when ingest detects them, timeout when a timeout decision leaves on
-``m_axis``, commit done and commit error when a commit ends.
+``m_axis``, commit done and commit error when a commit ends, and overrun as the sliding-window mode describes.
 
 Commands written to CMD act in the cycle after the APB access completes, which is the setup phase of a back-to-back
 access, and that access already sees them: a configuration write or a second commit right behind a commit is refused.
@@ -523,9 +716,15 @@ updated. Control, status, interrupt and statistics registers are never locked.
      - 1 <= iteration cap <= 32
    * - 7
      - 1 <= normalization factor <= 16, number of logicals <= 16
+   * - 8
+     - with ``CFG_SLIDING.enable`` set: ROUNDS >= 2, 1 <= C < ROUNDS, and every block-column named by a valid slot of
+       a block-row below C x BPR is set in ``CFG_COMMIT_MASK``
 
-Each rule is checked on its own, so one refused commit can set several bits. The column-weight rule counts every
-block-column named by a valid slot of a block-row below MB, including block-columns at or above NB.
+Each rule is checked on its own, so one refused commit can set several bits. Rules 2 to 5 look at block-rows below
+MB only, so slots of block-rows at or above MB never refuse a commit. The column-weight rule counts every
+block-column named by a valid slot of a block-row below MB, including block-columns at or above NB. Rule 8 is not
+checked with the sliding enable clear, whatever C and the mask hold. Bits of ``CFG_COMMIT_MASK`` at or above NB are
+ignored.
 
 Control commands
 ----------------
@@ -542,12 +741,15 @@ Statistics
 ----------
 
 Live counters count decisions as they leave on ``m_axis``: every decision, accepted decisions, converged decisions,
-frame-error decisions and timeout decisions. The tag-gap counter counts when ingest flags a gap. The histogram has 16
+frame-error decisions and timeout decisions. The tag-gap counter counts when ingest flags a gap. The window and
+overrun counters are described with the sliding-window mode. The histogram has 16
 bins of confidence / 8 and counts the decisions whose acceptance rests on the threshold alone (status decoded,
 converged, every masked check zero). Counters are 32 bits and saturate.
 
 ``CMD.snapshot`` copies every live counter into the STAT and HIST registers in one cycle, so software reads a
-consistent set. An event in the snapshot cycle is counted in the live counter but is not in that snapshot.
+consistent set. An event in the snapshot cycle is counted in the live counter but is not in that snapshot. A decision
+counts in the live counters in the cycle after the one in which it leaves on ``m_axis``, so a snapshot that acts in
+that cycle does not include it, and a clear that acts in that cycle loses it.
 ``CMD.clear`` zeroes the live counters, and an event in the clear cycle is lost. A write with both bits snapshots
 first. Reset zeroes live counters and snapshots.
 

@@ -28,7 +28,6 @@ module imb_code_store
 );
 
   localparam int unsigned JOB_COUNT_W = $clog2(WINDOWS + 1) + 1;
-  localparam int unsigned CERR_W = $bits(store_regfile_status_o.error_code);
   localparam int unsigned LLR_LANES_PER_WORD = APB_DATA_W / LLR_W;
   localparam int unsigned LLR_WORDS = (Z_MAX + LLR_LANES_PER_WORD - 1) / LLR_LANES_PER_WORD;
   localparam int unsigned SUPPORT_HALVES = (Z_MAX + APB_DATA_W - 1) / APB_DATA_W;
@@ -467,7 +466,7 @@ module imb_code_store
   assign copy_done = (commit_state_q == COMMIT_COPY) && !llr_copy_busy && !support_copy_busy;
 
   imb_commit_check #(
-      .CERR_W(CERR_W)
+      .ERROR_W(CERR_W)
   ) u_commit_check (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),

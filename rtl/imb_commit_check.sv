@@ -1,7 +1,7 @@
 module imb_commit_check
   import imb_pkg::*;
 #(
-    parameter int unsigned CERR_W = 8
+    parameter int unsigned ERROR_W = CERR_W
 ) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
@@ -12,7 +12,7 @@ module imb_commit_check
     input  logic       [       ITER_W-1:0] store_check_iter_cap_i,
     input  logic       [LOGICAL_CNT_W-1:0] store_check_logicals_i,
     output logic                           check_store_done_o,
-    output logic       [       CERR_W-1:0] check_store_error_o
+    output logic       [       ERROR_W-1:0] check_store_error_o
 );
 
   localparam int unsigned COLS = 1 << COL_W;
@@ -41,7 +41,7 @@ module imb_commit_check
   logic                                       shift_error_q;
   logic         [     COLS-1:0][WEIGHT_W-1:0] weight_q;
   logic                                       done_q;
-  logic         [   CERR_W-1:0]               error_q;
+  logic         [   ERROR_W-1:0]               error_q;
 
   logic                                       walk_last;
   logic                                       row_load;
@@ -54,7 +54,7 @@ module imb_commit_check
   logic                                       framing_error;
   logic                                       iter_cap_error;
   logic                                       decode_error;
-  logic         [   CERR_W-1:0]               error_d;
+  logic         [   ERROR_W-1:0]               error_d;
   logic         [FRAMING_W-1:0]               framing_beats;
   geometry_t                                  geometry;
 

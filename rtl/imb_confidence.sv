@@ -257,4 +257,7 @@ module imb_confidence
 
   assign conf_core_result_o = result_q;
 
+  logic unused_col_mask;
+  assign unused_col_mask = ^core_conf_start_i.col_mask;
+
 endmodule

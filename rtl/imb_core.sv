@@ -11,6 +11,7 @@ module imb_core
     output logic                                          core_ingest_desc_ready_o,
     input  window_syndrome_t [ WINDOWS-1:0]               ingest_core_syndrome_i,
     output window_event_t                                 core_ingest_release_o,
+    output carry_write_t                                  core_ingest_carry_o,
     output logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
     input  logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
 
@@ -29,7 +30,8 @@ module imb_core
     output core_token_t               core_decision_token_o,
     output logic                      core_decision_token_valid_o,
     input  logic                      decision_core_token_ready_i,
-    output logic                      core_regfile_busy_o
+    output logic                      core_regfile_busy_o,
+    output logic                      core_stats_window_o
 );
 
   // cycles charged for a descriptor that is returned without decoding
@@ -637,6 +639,7 @@ module imb_core
         conf_start_q.nb <= job_cfg_q.geometry.nb;
         conf_start_q.z <= job_cfg_q.geometry.z;
         conf_start_q.logicals <= job_cfg_q.logicals;
+        conf_start_q.col_mask <= '1;
       end
     end
   end
@@ -760,5 +763,8 @@ module imb_core
   assign core_ingest_remaining_o = remaining_sum[CYCLES_W] ? '1 : remaining_sum[CYCLES_W-1:0];
 
   assign core_regfile_busy_o = (state_q != CORE_IDLE) || ingest_core_desc_valid_i;
+
+  assign core_ingest_carry_o = '0;
+  assign core_stats_window_o = 1'b0;
 
 endmodule

@@ -29,6 +29,7 @@ module imb_ingest
     input  logic                            core_ingest_desc_ready_i,
     output window_syndrome_t [ WINDOWS-1:0] ingest_core_syndrome_o,
     input  window_event_t                   core_ingest_release_i,
+    input  carry_write_t                    core_ingest_carry_i,
 
     // decision unit and status
     output close_event_t  ingest_decision_close_o,
@@ -387,6 +388,7 @@ module imb_ingest
     close_desc.window = start_fire ? next_window_q : job_window_q;
     close_desc.frame_error = !(close_taken && beat_good);
     close_desc.zero_syndrome = close_taken ? job_zero_d : job_zero_q;
+    close_desc.middle = 1'b0;
   end
 
   // descriptors to the core
@@ -417,9 +419,10 @@ module imb_ingest
 
   assign ingest_event_o.frame_error = close_valid && close_desc.frame_error;
   assign ingest_event_o.tag_gap = start_fire && tag_seen_q && (beat_user.tag != job_tag_q + TAG_W'(1));
+  assign ingest_event_o.overrun = 1'b0;
   assign ingest_event_o.busy = frame_open;
 
   logic unused_status;
-  assign unused_status = ^{desc_push_ready, desc_count, desc_full, s_axis_tdata_i};
+  assign unused_status = ^{desc_push_ready, desc_count, desc_full, s_axis_tdata_i, core_ingest_carry_i};
 
 endmodule

@@ -76,10 +76,14 @@ package imb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_COMMIT_ERROR = 14'h0018;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_BASE = 14'h0020;
   localparam logic [APB_ADDR_W-1:0] REG_HIST_BASE = 14'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_WINDOWS = 14'h0084;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_OVERRUNS = 14'h0088;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_GEOMETRY = 14'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_DECODE = 14'h0104;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_THRESHOLD = 14'h0108;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_DEADLINE = 14'h010C;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_SLIDING = 14'h0114;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_COMMIT_MASK = 14'h0118;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OUTCOME_MAP = 14'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SLOT_BASE = 14'h0200;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_LLR_BASE = 14'h1000;
@@ -135,8 +139,16 @@ package imb_pkg;
     logic [MB_W-1:0] mb;
   } geometry_t;
 
+  // sliding-window mode: window of ROUNDS rounds stepping by commit_rounds
+  typedef struct packed {
+    logic enable;
+    logic [MB_W-1:0] commit_rounds;
+    logic [NB_MAX-1:0] commit_mask;
+  } sliding_cfg_t;
+
   typedef struct packed {
     geometry_t geometry;
+    sliding_cfg_t sliding;
     row_slots_t [MB_MAX-1:0] rows;
     logic [NORM_W-1:0] norm;
     logic [ITER_W-1:0] iter_cap;
@@ -148,6 +160,18 @@ package imb_pkg;
   } bank_cfg_t;
 
   typedef bank_cfg_t [BANKS-1:0] bank_cfg_array_t;
+
+  // commit validation failures, one bit per rule
+  localparam int unsigned CERR_W = 9;
+  localparam int unsigned CERR_GEOMETRY = 0;
+  localparam int unsigned CERR_FRAMING = 1;
+  localparam int unsigned CERR_SLOT_COL = 2;
+  localparam int unsigned CERR_SLOT_DUP = 3;
+  localparam int unsigned CERR_SHIFT = 4;
+  localparam int unsigned CERR_COL_WEIGHT = 5;
+  localparam int unsigned CERR_ITER_CAP = 6;
+  localparam int unsigned CERR_DECODE = 7;
+  localparam int unsigned CERR_SLIDING = 8;
 
   // apb to code store
   typedef struct packed {
@@ -170,18 +194,8 @@ package imb_pkg;
     logic active_bank;
     logic commit_done;
     logic commit_error;
-    logic [7:0] error_code;
+    logic [CERR_W-1:0] error_code;
   } store_status_t;
-
-  // commit validation failures, one bit per rule
-  localparam int unsigned CERR_GEOMETRY = 0;
-  localparam int unsigned CERR_FRAMING = 1;
-  localparam int unsigned CERR_SLOT_COL = 2;
-  localparam int unsigned CERR_SLOT_DUP = 3;
-  localparam int unsigned CERR_SHIFT = 4;
-  localparam int unsigned CERR_COL_WEIGHT = 5;
-  localparam int unsigned CERR_ITER_CAP = 6;
-  localparam int unsigned CERR_DECODE = 7;
 
   // job binding and release, one per job
   typedef struct packed {
@@ -215,7 +229,16 @@ package imb_pkg;
     logic window;
     logic frame_error;
     logic zero_syndrome;
+    logic middle;
   } job_desc_t;
+
+  // carry of a middle window into block-row row of the next window's buffer
+  typedef struct packed {
+    logic valid;
+    logic window;
+    logic [ROW_W-1:0] row;
+    lane_mask_t data;
+  } carry_write_t;
 
   // result token from the core to the decision unit
   typedef struct packed {
@@ -237,6 +260,7 @@ package imb_pkg;
     logic [NB_W-1:0] nb;
     logic [Z_W-1:0] z;
     logic [LOGICAL_CNT_W-1:0] logicals;
+    logic [NB_MAX-1:0] col_mask;
   } conf_start_t;
 
   typedef struct packed {
@@ -268,11 +292,14 @@ package imb_pkg;
   typedef struct packed {
     logic frame_error;
     logic tag_gap;
+    logic overrun;
     logic busy;
   } ingest_event_t;
 
   typedef struct packed {
     logic [HIST_BINS-1:0][31:0] hist;
+    logic [31:0] overruns;
+    logic [31:0] windows;
     logic [31:0] tag_gaps;
     logic [31:0] timeouts;
     logic [31:0] frame_errors;

@@ -38,12 +38,13 @@ module imb_regfile
     input  stats_snapshot_t stats_regfile_snapshot_i
 );
 
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 6;
   localparam int unsigned IRQ_COMMIT_DONE = 0;
   localparam int unsigned IRQ_COMMIT_ERROR = 1;
   localparam int unsigned IRQ_FRAME_ERROR = 2;
   localparam int unsigned IRQ_TAG_GAP = 3;
   localparam int unsigned IRQ_TIMEOUT = 4;
+  localparam int unsigned IRQ_OVERRUN = 5;
 
   localparam int unsigned CMD_COMMIT = 0;
   localparam int unsigned CMD_FLUSH = 1;
@@ -170,7 +171,7 @@ module imb_regfile
       local_rdata[IRQ_W-1:0] = irq_enable_q;
     end else if (paddr_i == REG_COMMIT_ERROR) begin
       local_read_only  = 1'b1;
-      local_rdata[7:0] = store_regfile_status_i.error_code;
+      local_rdata[CERR_W-1:0] = store_regfile_status_i.error_code;
     end else if ((paddr_i >= REG_STAT_BASE) && (paddr_i <= STAT_LAST)) begin
       local_read_only = 1'b1;
       local_rdata = stat_words[stat_index];
@@ -285,6 +286,7 @@ module imb_regfile
   assign irq_set[IRQ_TAG_GAP] = ingest_regfile_event_i.tag_gap;
   assign irq_set[IRQ_TIMEOUT] = decision_regfile_event_i.valid
                                 && (decision_regfile_event_i.beat.status == STATUS_TIMEOUT);
+  assign irq_set[IRQ_OVERRUN] = ingest_regfile_event_i.overrun;
   assign irq_clear = write_irq_status ? pwdata_i[IRQ_W-1:0] : '0;
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
 

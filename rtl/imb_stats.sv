@@ -8,6 +8,7 @@ module imb_stats
     // only the tag gap of the ingest event is counted here
     /* verilator lint_off UNUSEDSIGNAL */
     input ingest_event_t ingest_stats_event_i,
+    input logic          core_stats_window_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic            regfile_stats_snapshot_i,

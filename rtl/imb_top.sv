@@ -62,6 +62,7 @@ module imb_top
   logic                                               core_ingest_desc_ready;
   window_syndrome_t [      WINDOWS-1:0]               ingest_core_syndrome;
   window_event_t                                      core_ingest_release;
+  carry_write_t                                       core_ingest_carry;
   logic             [     CYCLES_W-1:0]               core_ingest_remaining;
   close_event_t                                       ingest_decision_close;
 
@@ -75,6 +76,7 @@ module imb_top
   logic                                               decision_core_token_ready;
   logic             [      WINDOWS-1:0]               decision_core_expired;
   stats_event_t                                       decision_stats_event;
+  logic                                               core_stats_window;
 
   imb_regfile u_regfile (
       .clk_i                   (clk_i),
@@ -144,6 +146,7 @@ module imb_top
       .core_ingest_desc_ready_i(core_ingest_desc_ready),
       .ingest_core_syndrome_o  (ingest_core_syndrome),
       .core_ingest_release_i   (core_ingest_release),
+      .core_ingest_carry_i     (core_ingest_carry),
       .ingest_decision_close_o (ingest_decision_close),
       .ingest_event_o          (ingest_event)
   );
@@ -157,6 +160,7 @@ module imb_top
       .core_ingest_desc_ready_o   (core_ingest_desc_ready),
       .ingest_core_syndrome_i     (ingest_core_syndrome),
       .core_ingest_release_o      (core_ingest_release),
+      .core_ingest_carry_o        (core_ingest_carry),
       .core_ingest_remaining_o    (core_ingest_remaining),
       .store_job_cycles_i         (store_job_cycles),
       .core_store_llr_req_o       (core_store_llr_req),
@@ -169,7 +173,8 @@ module imb_top
       .core_decision_token_o      (core_decision_token),
       .core_decision_token_valid_o(core_decision_token_valid),
       .decision_core_token_ready_i(decision_core_token_ready),
-      .core_regfile_busy_o        (core_regfile_busy)
+      .core_regfile_busy_o        (core_regfile_busy),
+      .core_stats_window_o        (core_stats_window)
   );
 
   imb_confidence u_confidence (
@@ -205,6 +210,7 @@ module imb_top
       .rst_ni                  (rst_ni),
       .decision_stats_event_i  (decision_stats_event),
       .ingest_stats_event_i    (ingest_event),
+      .core_stats_window_i     (core_stats_window),
       .regfile_stats_snapshot_i(regfile_stats_snapshot),
       .regfile_stats_clear_i   (regfile_stats_clear),
       .stats_regfile_snapshot_o(stats_regfile_snapshot)
