@@ -388,7 +388,7 @@ Attempt result
 ~~~~~~~~~~~~~~
 
 Each window is decoded as a job is: initialization, iterations to convergence or the cap with the check-only sweep,
-iteration-zero decision, and the confidence pass. The confidence pass of a middle window runs over the block-columns
+iteration-zero decision, and the confidence pass (skipped at iteration zero). The confidence pass of a middle window runs over the block-columns
 set in ``CFG_COMMIT_MASK`` only: its correction bit l is the parity of the hard decisions over the support of logical
 l within those block-columns, and its confidence is the least, over the loaded logicals, of the least posterior
 magnitude over that part of the support (127 for an empty part). The final window's pass runs over every block-column,
@@ -436,9 +436,11 @@ Besides the conditions of the acceptance section, a beat that ends a window is t
   buffer other than the one that the window is written into is free, and
 - for the final window, the admission rule holds.
 
-The other window buffer is free once the window before (of the same attempt) has had its carry written, or, for
-window 0, once the job or attempt before it has been decided. Taking the beat that ends a middle window binds that
-other buffer to the attempt's next window. Beats of the next window's new rounds are then taken without waiting.
+The other window buffer is free once the decoder has finished the window before (of the same attempt), that is,
+written its carry and completed its confidence pass, or, for window 0, once the job or attempt before it has been
+decided. Taking the beat that ends a middle window binds that other buffer to the attempt's next window. Beats of the
+next window's new rounds are then taken without waiting. A middle window starts no deadline counter and is never
+ended by a timeout. For the admission rule a middle window in the decoder counts as a job of its bank.
 
 Arrival rule and window time
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,19 +457,41 @@ this rule and without output backpressure every window finds the decoder idle, n
 window buffer, and every attempt is decided within J(b) cycles of the acceptance of its last beat at the port, as a
 job is (340 cycles at full size with a cap of 32, against the requirement of 448).
 
-At full size (MB 8, NB 24, D 4) with a cap of 32, T(b) is 352 cycles. With rounds every 64 cycles and BPR 1 the
-window period is 64 C cycles, so the rule holds for C >= 6. A smaller C, or two beats per round (W 4 and C at most 3
-at full size), needs a lower cap: the largest cap that the rule allows is the largest cap with T(b) <= 64 C at one
-round every 64 cycles, for example 28 for BPR 1 and C 5, and 12 for BPR 2, W 4 and C 3.
+The rule applies with the T(b) of the bank of the later window. Jobs of window mode keep the arrival rule of window
+mode. At full size (MB 8, NB 24, D 4), T(b) = 96 + 8 cap cycles, 352 with a cap of 32. With one round every 64 cycles
+the window period is 64 C cycles, so the largest cap that the rule allows depends on C alone:
+
+.. list-table:: Largest iteration cap at full size, one round every 64 cycles
+   :header-rows: 1
+
+   * - C
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6 or more
+   * - largest cap
+     - none
+     - 4
+     - 12
+     - 20
+     - 28
+     - 32
+
+With C = 1 every window overruns at that round rate, whatever the cap. The commit check does not refuse such a
+setting, because the round rate is not known to the block.
 
 Overrun
 ~~~~~~~
 
-An overrun is a window j >= 1 of an attempt whose ending beat is at the head of the input slice while the decoder has
-not yet written the carry of window j - 1. The beat waits until the carry is written, the attempt goes on under
-backpressure, and nothing is dropped, but its latency bound no longer holds. Each overrun window sets
-``IRQ_STATUS.overrun`` and counts once in the overrun counter, in the first cycle in which its ending beat waits for the
-carry.
+An overrun is a window j >= 1 of an attempt whose ending beat is at the head of the input slice, would be taken by
+every other rule, and waits because the decoder has not yet finished window j - 1. The beat waits until it has, the
+attempt goes on under backpressure, and nothing is dropped, but its latency bound no longer holds. Each overrun
+window sets ``IRQ_STATUS.overrun`` and counts once in the overrun counter, in the first cycle in which its ending
+beat waits. A beat that fails a framing rule is never an overrun. Windows that arrive closer together than the
+arrival rule allows, for example after a long stall of the decision stream has held window 0 of an attempt, cause
+overruns like any other.
 
 Errors and commands during an attempt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -489,8 +513,10 @@ Errors and commands during an attempt
      - The attempt keeps the bank it bound to at its first beat for all its windows. The commit drains until its
        decision has been written to the output FIFO.
    * - deadline expiry
-     - The deadline of an attempt starts when its last beat is taken, as a job's does. Its middle windows have all
-       written their carry by then, so the expiry ends the final window, and the attempt is decided as a timeout.
+     - The deadline of an attempt starts when its last beat is taken, as a job's does. Every middle window of the
+       attempt has written its carry by then, so the expiry ends the final window, and the attempt is decided as a
+       timeout. A final window whose deadline expires while it is queued behind the attempt's previous window is
+       returned as a timeout when the decoder has finished that window.
    * - reset
      - The attempt is discarded without a decision. Its later beats carry round indices other than 0 and are dropped up
        to and including the attempt's TLAST beat.
@@ -503,8 +529,9 @@ Errors and commands during an attempt
 Statistics of sliding mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window counter counts every window that the decoder finishes decoding: every middle window, and the final window
-of every attempt, and every job, whose decision has status decoded. It counts when the decoder finishes the window, so
+The window counter counts every window that the decoder finishes decoding: every middle window (also when its
+attempt is later closed as a frame error), and the final window of every attempt, and every job, whose decision has
+status decoded. It counts when the decoder finishes the window, so
 a snapshot taken with an attempt in flight can include its middle windows. The overrun counter counts overruns.
 
 Registers
@@ -543,8 +570,8 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
    * - 0x000
      - ID
      - RO
-     - 0x494D4201
-     - block identifier and version
+     - 0x494D4202
+     - block identifier and version (0x494D4201 in release 1.0, which has no sliding-window mode)
    * - 0x004
      - CTRL
      - RW

@@ -88,7 +88,7 @@ package imb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SLOT_BASE = 14'h0200;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_LLR_BASE = 14'h1000;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SUPPORT_BASE = 14'h2000;
-  localparam logic [31:0] ID_VALUE = 32'h494D_4201;
+  localparam logic [31:0] ID_VALUE = 32'h494D_4202;
   localparam int unsigned STAT_COUNTERS = 6;
   localparam int unsigned HIST_BINS = 16;
 

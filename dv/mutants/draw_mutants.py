@@ -73,12 +73,26 @@ SKIP = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|logic|impo
 RESET = re.compile(r"rst_ni")
 
 
-def candidates():
+def changed_lines(path, since):
+    """Line numbers of path that are new or changed since the given commit."""
+    out = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], cwd=ROOT,
+                         capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", out, re.MULTILINE):
+        first, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(since=None):
     rows = []
     for unit, patterns in UNITS.items():
         files = sorted({p for pat in patterns for p in (ROOT / "rtl").glob(pat)})
         for path in files:
+            allowed = changed_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), start=1):
+                if allowed is not None and number not in allowed:
+                    continue
                 if SKIP.match(text) or RESET.search(text) or "//" in text:
                     continue
                 if not any(re.search(op, text) for op, _ in OPERATORS):
@@ -113,7 +127,12 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="imb-mutants")
     parser.add_argument("--append", action="store_true")
+    parser.add_argument("--since", help="draw only lines new or changed since this commit")
+    parser.add_argument("--tests", nargs="*", default=[],
+                        help="UNIT=TESTS pairs that replace a unit's tests for this draw")
     args = parser.parse_args()
+    unit_tests = dict(UNIT_TESTS)
+    unit_tests.update(pair.split("=", 1) for pair in args.tests)
 
     existing = []
     if TABLE.exists():
@@ -122,12 +141,12 @@ def main():
         existing = TABLE.read_text().splitlines()[1:]
     taken = {tuple(line.split("\t")[2:4]) for line in existing}
 
-    pool = [r for r in candidates() if (r[1], str(r[2])) not in taken]
+    pool = [r for r in candidates(args.since) if (r[1], str(r[2])) not in taken]
     keyed = {f"{r[1]}:{r[2]}": r for r in pool}
 
     # one control and one data line per unit first, then the rest from the whole pool
     drawn = []
-    for unit in UNITS:
+    for unit in sorted({r[0] for r in pool}, key=list(UNITS).index):
         for kind in ("control", "data"):
             keys = [k for k, r in keyed.items() if r[0] == unit and r[3] == kind]
             drawn += shuf(keys, 1, f"{args.seed}-{unit}-{kind}")
@@ -142,7 +161,7 @@ def main():
         unit, path, number, kind, text = keyed[key]
         new = mutate(text, index)
         rows.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind,
-                               text.strip(), new.strip(), UNIT_TESTS[unit]]))
+                               text.strip(), new.strip(), unit_tests[unit]]))
         next_id += 1
 
     header = "id\tunit\tfile\tline\tkind\told\tnew\ttest"
