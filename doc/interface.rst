@@ -808,6 +808,10 @@ Concurrent requests
      - Refused with ``pslverr_o``, nothing in that write acts.
    * - IRQ_STATUS write-1-to-clear and a new event on that bit
      - The event wins and the bit stays set.
+   * - Carry write and a beat of the next window written into the same window buffer
+     - Both are written. They always address different block-rows.
+   * - The decoder finishing window j - 1 and the ending beat of window j waiting at the head of the input slice
+     - The beat is taken in a later cycle. If it waited at least one cycle it is an overrun.
 
 Reset
 -----
