@@ -251,6 +251,54 @@ until its window is released. The core alone ends jobs: it returns a queued job 
 timeout, and when the window of the job it is decoding expires it stops issuing, suppresses every later write-back,
 drains the pipeline and returns the token marked timeout. A token presented before the expiry is never changed.
 
+Sliding-window mode
+-------------------
+
+In sliding-window mode an attempt is decoded as a chain of windows of the loaded code. The datapath is the one of
+window mode. What is added is the window position in ingest, the carry from the decoder back into the other window
+buffer, the commit mask in the confidence pass and an accumulator of the attempt's result in the decoder.
+
+Window buffers
+~~~~~~~~~~~~~~
+
+Window 0 of an attempt takes a window buffer when its first beat is taken, as a job does. The beat that ends a middle
+window is taken only when the other buffer is free. It queues the middle window's descriptor for the decoder and
+binds the other buffer to the attempt's next window, whose new rounds then fill block-rows (W - C) BPR to MB - 1 of
+it. The beat counter restarts at (W - C) BPR, while the position in the round, the round index and the previous raw
+round run on, so detector formation does not see the window boundary. The two buffers therefore alternate between
+the windows of an attempt, and an attempt never holds more than the buffer of the window being received and the
+buffer of the window before it, which the decoder may still be working on.
+
+A middle window's buffer is released by the decoder when it has finished the window, that is, when its carry is
+written and its result is folded into the attempt result, and a final window's buffer by the token handshake, as a
+job's is. Releasing it at the last carry write instead would let a new job take the buffer while the confidence pass
+of the middle window still runs, and an expiry of that job's deadline would then end the middle window. The decoder
+also ignores the expired level of a middle window's buffer. The beat that ends a window other than window 0 waits for
+the release of the other buffer, so a window is never handed to the decoder before its carry is complete. When it has
+to wait, ingest flags an overrun.
+
+Carry
+~~~~~
+
+After the last verdict of a middle window (convergence, the check-only sweep after the cap, or the iteration-zero
+decision), the scheduler issues the retained block-rows C BPR to MB - 1 once each in a carry state. Their slot rows
+come from a second set of rows that the decoder registers with the job, whose valid bits are ANDed with the commit
+mask, so the crossbar select path is the same as for an iteration. A carry issue reads the final posteriors through
+the crossbar and the forward shifters like any layer, and the convergence unit's parity path forms the detector bits
+of the row XOR the hard decisions of the committed slots. The check nodes, the write-back and the verdict ignore
+carry issues. The parity is registered and written as block-row r - C BPR into the other buffer. Ingest writes the
+other block-rows of that buffer at the same time, so the two never meet on a row.
+
+Attempt result
+~~~~~~~~~~~~~~
+
+The confidence pass of a middle window runs in parallel with the carry and ignores the block-columns outside the
+commit mask. A middle window decided at iteration zero has no confidence pass. Its carry sweep runs over the priors,
+and it folds correction 0, confidence 127, converged 1 and iteration count 0 when the carry is written. The accumulator in the decoder holds the XOR of the window corrections, the least confidence, the AND of
+the converged flags and the largest iteration count. It is at its identity after reset and after every token. A
+middle window folds its result into it and produces no token, and the final window's token carries the combination
+of the accumulator with the final window's own result. Frame-error and timeout tokens ignore it.
+
 Memories
 --------
 
