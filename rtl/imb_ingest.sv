@@ -65,6 +65,8 @@ module imb_ingest
     logic first_round;
   } frame_count_t;
 
+  localparam logic [ROUND_W-1:0] ROUND_LAST = '1;
+
   localparam frame_count_t FRAME_COUNT_START = '{
       beat: '0,
       position: '0,
@@ -92,8 +94,14 @@ module imb_ingest
   logic                                            job_zero_d;
   logic                                            tag_seen_q;
   logic                                            next_window_q;
+  logic                                            take_window;
+  logic                                            later_window_q;
+  logic                                            overrun_seen_q;
   logic             [     WINDOWS-1:0]             window_busy_q;
   logic             [     WINDOWS-1:0]             window_busy_d;
+  logic             [     WINDOWS-1:0]             carry_zero_q;
+  logic                                            carry_data_zero;
+  logic                                            take_carry_zero;
   window_syndrome_t [     WINDOWS-1:0]             window_q;
   lane_mask_t                                      raw_q              [MB_MAX];
 
@@ -102,15 +110,23 @@ module imb_ingest
   lane_mask_t       [       BANKS-1:0]             bank_lanes_q;
   logic             [       BANKS-1:0][  MB_W-1:0] bank_mb_last_q;
   logic             [       BANKS-1:0][  MB_W-1:0] bank_bpr_last_q;
+  logic             [       BANKS-1:0]             bank_sliding_q;
+  logic             [       BANKS-1:0][ ROW_W-1:0] bank_restart_q;
   lane_mask_t                                      beat_lanes;
   logic             [        MB_W-1:0]             beat_mb_last;
   logic             [        MB_W-1:0]             beat_bpr_last;
+  logic                                            beat_sliding;
+  logic             [       ROW_W-1:0]             beat_restart;
+  logic             [       ROW_W-1:0]             beat_row;
   lane_mask_t                                      beat_raw;
   lane_mask_t                                      beat_detector;
   logic                                            beat_detector_zero;
   logic                                            beat_final;
   logic                                            beat_closes;
   logic                                            beat_good;
+  logic                                            beat_middle;
+  logic                                            beat_needs_window;
+  logic                                            window_wait;
   logic                                            position_last;
   logic             [       BANKS-1:0][GATE_W-1:0] bank_room_q;
   logic             [      GATE_W-1:0]             beat_room;
@@ -128,8 +144,13 @@ module imb_ingest
   logic                                            take_beat;
   logic                                            drop_beat;
   logic                                            beat_accept;
+  logic                                            middle_fire;
+  logic                                            claim;
+  logic                                            overrun_fire;
 
   logic                                            close_valid;
+  logic                                            close_error;
+  logic                                            desc_push;
   logic                                            close_taken;
   job_desc_t                                       close_desc;
   logic                                            desc_push_ready;
@@ -164,28 +185,36 @@ module imb_ingest
   assign beat_bank = frame_open ? job_bank_q : store_active_bank_i;
   assign count_beat = frame_open ? count_q : FRAME_COUNT_START;
 
-  // geometry and admission room of each bank
+  // geometry, sliding mode and admission room of each bank
   // These are registered per bank, so the beat path sees only a select by the
   // bank. A bank changes only while it is the shadow bank with no job in flight,
   // and it becomes active many cycles after its last write, so the copy of a bank
   // in use always matches its fields and job time.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_geometry
-    lane_mask_t bank_lanes;
+    lane_mask_t            bank_lanes;
+    logic       [MB_W-1:0] bank_commit_rows;
 
     for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane
       assign bank_lanes[lane] = (Z_W'(lane) < store_cfg_i[bank].geometry.z);
     end
+
+    assign bank_commit_rows = MB_W'(store_cfg_i[bank].sliding.commit_rounds
+                                    * store_cfg_i[bank].geometry.beats_per_round);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         bank_lanes_q[bank] <= '0;
         bank_mb_last_q[bank] <= '0;
         bank_bpr_last_q[bank] <= '0;
+        bank_sliding_q[bank] <= 1'b0;
+        bank_restart_q[bank] <= '0;
         bank_room_q[bank] <= '0;
       end else begin
         bank_lanes_q[bank] <= bank_lanes;
         bank_mb_last_q[bank] <= store_cfg_i[bank].geometry.mb - MB_W'(1);
         bank_bpr_last_q[bank] <= store_cfg_i[bank].geometry.beats_per_round - MB_W'(1);
+        bank_sliding_q[bank] <= store_cfg_i[bank].sliding.enable;
+        bank_restart_q[bank] <= ROW_W'(store_cfg_i[bank].geometry.mb - bank_commit_rows);
         bank_room_q[bank] <=
             GATE_W'(store_cfg_i[bank].deadline) - GATE_W'(store_job_cycles_i[bank]);
       end
@@ -195,6 +224,8 @@ module imb_ingest
   assign beat_lanes = bank_lanes_q[beat_bank];
   assign beat_mb_last = bank_mb_last_q[beat_bank];
   assign beat_bpr_last = bank_bpr_last_q[beat_bank];
+  assign beat_sliding = bank_sliding_q[beat_bank];
+  assign beat_restart = bank_restart_q[beat_bank];
   assign beat_room = bank_room_q[beat_bank];
 
   // detector formation
@@ -202,11 +233,21 @@ module imb_ingest
   assign beat_detector = count_beat.first_round ? beat_raw : (beat_raw ^ raw_q[count_beat.position]);
   assign beat_detector_zero = (beat_detector == '0);
 
-  // position in the job
-  assign beat_final = (MB_W'(count_beat.beat) == beat_mb_last);
+  // position in the window
+  assign beat_row = count_beat.beat;
+  assign beat_final = (MB_W'(beat_row) == beat_mb_last);
   assign position_last = (MB_W'(count_beat.position) == beat_bpr_last);
-  assign beat_closes = slice_ingest_last || beat_final;
+  assign beat_middle = frame_open && beat_sliding && beat_final && !slice_ingest_last;
+  assign beat_closes = slice_ingest_last || (beat_final && !beat_middle);
   assign beat_good = slice_ingest_last && beat_final;
+
+  // wait for the other buffer
+  // A beat that ends a middle or a later window waits for the other buffer. In a
+  // later window that buffer is released only after the carry into this one has
+  // been written, so its release also marks the window complete.
+  assign beat_needs_window = frame_open && beat_sliding && beat_final
+                             && (!slice_ingest_last || later_window_q);
+  assign window_wait = beat_needs_window && window_busy_q[next_window_q];
 
   // admission gate for a job's last beat
   // An idle core always admits, so a deadline below the job bound yields
@@ -242,12 +283,17 @@ module imb_ingest
                          && (!beat_closes || gate_open);
   assign start_fire = beat_present && !flush && start_candidate && start_allowed;
   assign take_open = beat_present && !flush && frame_open && !rule_a && !rule_b
-                     && (!beat_closes || gate_open);
+                     && (!beat_closes || gate_open) && !window_wait;
   assign take_beat = start_fire || take_open;
   assign drop_beat = beat_present && !flush
                      && ((frame_open && rule_b) || (!frame_open && !start_candidate));
   assign beat_accept = take_beat || drop_beat;
   assign ingest_slice_ready = beat_accept;
+
+  assign middle_fire = take_open && beat_middle;
+  assign claim = start_fire || middle_fire;
+  assign overrun_fire = beat_present && !flush && !rule_a && !rule_b && window_wait && later_window_q
+                        && !overrun_seen_q;
 
   // frame state
   always_comb begin
@@ -279,10 +325,14 @@ module imb_ingest
   // beat counters
   always_comb begin
     count_d = count_beat;
-    count_d.beat = count_beat.beat + ROW_W'(1);
+    count_d.beat = beat_middle ? beat_restart : count_beat.beat + ROW_W'(1);
     if (position_last) begin
       count_d.position = '0;
       count_d.round = count_beat.round + ROUND_W'(1);
+      // index 0 marks the first round of an attempt only, so 7 is followed by 1
+      if (count_beat.round == ROUND_LAST) begin
+        count_d.round = ROUND_W'(1);
+      end
       count_d.first_round = 1'b0;
     end else begin
       count_d.position = count_beat.position + ROW_W'(1);
@@ -300,29 +350,54 @@ module imb_ingest
   // job identity
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_tag_q <= '0;
+      job_tag_q  <= '0;
       job_bank_q <= 1'b0;
-      job_window_q <= 1'b0;
       tag_seen_q <= 1'b0;
-      next_window_q <= 1'b0;
     end else if (start_fire) begin
-      job_tag_q <= beat_user.tag;
+      job_tag_q  <= beat_user.tag;
       job_bank_q <= store_active_bank_i;
-      job_window_q <= next_window_q;
       tag_seen_q <= 1'b1;
-      next_window_q <= !next_window_q;
     end
   end
 
+  // window of the attempt
+  // A middle close hands over the current buffer and claims the other one, as
+  // a start does, so next_window_q is always the buffer not being filled.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_window_q   <= 1'b0;
+      next_window_q  <= 1'b0;
+      later_window_q <= 1'b0;
+    end else if (claim) begin
+      job_window_q   <= next_window_q;
+      next_window_q  <= !next_window_q;
+      later_window_q <= middle_fire;
+    end
+  end
+
+  assign take_window = frame_open ? job_window_q : next_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_seen_q <= 1'b0;
+    end else if (claim || overrun_fire) begin
+      overrun_seen_q <= overrun_fire;
+    end
+  end
+
+  // zero flags
   assign job_zero_d = (start_fire || job_zero_q) && beat_detector_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_zero_q <= 1'b1;
     end else if (take_beat) begin
-      job_zero_q <= job_zero_d;
+      job_zero_q <= job_zero_d || middle_fire;
     end
   end
+
+  assign carry_data_zero = (core_ingest_carry_i.data == '0);
+  assign take_carry_zero = !frame_open || carry_zero_q[job_window_q];
 
   // window ownership
   always_comb begin
@@ -330,7 +405,7 @@ module imb_ingest
     if (core_ingest_release_i.valid) begin
       window_busy_d[core_ingest_release_i.window] = 1'b0;
     end
-    if (start_fire) begin
+    if (claim) begin
       window_busy_d[next_window_q] = 1'b1;
     end
   end
@@ -338,29 +413,43 @@ module imb_ingest
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_busy_q <= '0;
-    end else if (start_fire || core_ingest_release_i.valid) begin
+    end else if (claim || core_ingest_release_i.valid) begin
       window_busy_q <= window_busy_d;
     end
   end
 
   // window buffers
-  // A starting beat clears the rest of its window, so rows past MB and rows
-  // never reached by a short job read as zero.
+  // A claim clears the whole buffer, so rows past MB and rows never reached by
+  // a short job read as zero. The carry and ingest write disjoint rows of the
+  // buffer being filled, both in the same cycle if they meet.
   for (genvar window = 0; window < WINDOWS; window++) begin : g_window
+    logic window_claim;
+    logic window_carry;
+
+    assign window_claim = claim && (next_window_q == WIN_W'(window));
+    assign window_carry = core_ingest_carry_i.valid && (core_ingest_carry_i.window == WIN_W'(window));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        carry_zero_q[window] <= 1'b1;
+      end else if (window_claim || window_carry) begin
+        carry_zero_q[window] <= window_claim || (carry_zero_q[window] && carry_data_zero);
+      end
+    end
+
     for (genvar row = 0; row < MB_MAX; row++) begin : g_row
-      logic       row_start;
       logic       row_take;
+      logic       row_carry;
       lane_mask_t row_data;
 
-      assign row_start = start_fire && (next_window_q == WIN_W'(window));
-      assign row_take = take_open && (job_window_q == WIN_W'(window))
-                        && (count_q.beat == ROW_W'(row));
-      assign row_data = (row_start && (row != 0)) ? '0 : beat_detector;
+      assign row_take  = take_beat && (take_window == WIN_W'(window)) && (beat_row == ROW_W'(row));
+      assign row_carry = window_carry && (core_ingest_carry_i.row == ROW_W'(row));
+      assign row_data  = row_take ? beat_detector : (row_carry ? core_ingest_carry_i.data : '0);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           window_q[window][row] <= '0;
-        end else if (row_start || row_take) begin
+        end else if (window_claim || row_take || row_carry) begin
           window_q[window][row] <= row_data;
         end
       end
@@ -376,19 +465,21 @@ module imb_ingest
     end
   end
 
-  // job close
+  // attempt close and middle hand-off
   assign close_taken = take_beat && beat_closes;
   assign close_valid = close_taken
                        || (frame_open && (flush || (beat_present && rule_a) || drop_beat));
+  assign close_error = !(close_taken && beat_good);
+  assign desc_push = close_valid || middle_fire;
 
   always_comb begin
     close_desc.tag = start_fire ? beat_user.tag : job_tag_q;
     close_desc.outcome = (close_taken && slice_ingest_last) ? beat_user.outcome : '0;
     close_desc.bank = start_fire ? store_active_bank_i : job_bank_q;
-    close_desc.window = start_fire ? next_window_q : job_window_q;
-    close_desc.frame_error = !(close_taken && beat_good);
-    close_desc.zero_syndrome = close_taken ? job_zero_d : job_zero_q;
-    close_desc.middle = 1'b0;
+    close_desc.window = take_window;
+    close_desc.frame_error = close_error && !middle_fire;
+    close_desc.zero_syndrome = (take_beat ? job_zero_d : job_zero_q) && take_carry_zero;
+    close_desc.middle = middle_fire;
   end
 
   // descriptors to the core
@@ -399,7 +490,7 @@ module imb_ingest
   ) u_desc_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(close_valid),
+      .push_valid_i(desc_push),
       .push_ready_o(desc_push_ready),
       .push_data_i (close_desc),
       .pop_valid_o (ingest_core_desc_valid_o),
@@ -417,12 +508,12 @@ module imb_ingest
   assign ingest_decision_close_o.window = close_desc.window;
   assign ingest_decision_close_o.bank = close_desc.bank;
 
-  assign ingest_event_o.frame_error = close_valid && close_desc.frame_error;
+  assign ingest_event_o.frame_error = close_valid && close_error;
   assign ingest_event_o.tag_gap = start_fire && tag_seen_q && (beat_user.tag != job_tag_q + TAG_W'(1));
-  assign ingest_event_o.overrun = 1'b0;
+  assign ingest_event_o.overrun = overrun_fire;
   assign ingest_event_o.busy = frame_open;
 
   logic unused_status;
-  assign unused_status = ^{desc_push_ready, desc_count, desc_full, s_axis_tdata_i, core_ingest_carry_i};
+  assign unused_status = ^{desc_push_ready, desc_count, desc_full, s_axis_tdata_i};
 
 endmodule
