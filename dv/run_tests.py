@@ -49,6 +49,8 @@ TESTS = [
     ("apb_errors", "small"),
     ("timing_covers", "small"),
     ("bank_switch", "small"),
+    ("port_reset_one_edge", "small"),
+    ("port_first_cycle_one_edge", "small"),
 ]
 
 # unit testbenches: name, file list, top

@@ -547,8 +547,9 @@ module tb_tests_ports
     end
   endtask
 
-  // reset with beats held in the slice, none of which yields a decision before or after the reset
-  task automatic test_reset_held();
+  // reset with beats held in the slice, none of which yields a decision before or after the reset, held
+  // for the given number of rising edges, the last of which releases it
+  task automatic test_reset_held(input int unsigned hold_min, input int unsigned hold_max);
     tb_code code;
     tb_job running;
     tb_job held;
@@ -580,7 +581,7 @@ module tb_tests_ports
         check_run(5, 1'b1, "reset held");
       end
       tb_lib::cycles(rand_range(0, 20));
-      reset_block(rand_range(2, 5));
+      reset_block(rand_range(hold_min, hold_max));
       clear_log();
 
       // unconfigured after reset, so the next beat waits and nothing leaves
@@ -606,7 +607,7 @@ module tb_tests_ports
   endtask
 
   // an APB access and a beat in the first cycle after reset
-  task automatic test_first_cycle();
+  task automatic test_first_cycle(input int unsigned hold_min, input int unsigned hold_max);
     tb_code code;
     tb_job job;
     tb_job first;
@@ -621,7 +622,7 @@ module tb_tests_ports
       job = tb_lib::new_job(code, 10 * round + 1, JOB_STUCK, 16'(rand32()));
       id = push_beats(job, 0, 2, rand_range(0, 3));
       tb_lib::cycles(rand_range(0, 40));
-      reset_block(rand_range(2, 5));
+      reset_block(rand_range(hold_min, hold_max));
       first = tb_lib::new_job(code, 10 * round + 2, JOB_ZERO, 16'(rand32()));
       tb_stream::present(first.data[0], first.user[0], first.last[0]);
       case (round)
@@ -955,8 +956,10 @@ module tb_tests_ports
       "port_admission": test_admission();
       "port_rule_a": test_rule_a();
       "port_flush": test_flush_held();
-      "port_reset": test_reset_held();
-      "port_first_cycle": test_first_cycle();
+      "port_reset": test_reset_held(2, 5);
+      "port_reset_one_edge": test_reset_held(1, 1);
+      "port_first_cycle": test_first_cycle(2, 5);
+      "port_first_cycle_one_edge": test_first_cycle(1, 1);
       "apb_waits": test_apb_waits();
       "apb_errors": test_apb_errors();
       default: found = 1'b0;
