@@ -49,6 +49,7 @@ TESTS = [
     ("apb_errors", "small"),
     ("timing_covers", "small"),
     ("bank_switch", "small"),
+    ("stats_lag", "small"),
     ("port_reset_one_edge", "small"),
     ("port_first_cycle_one_edge", "small"),
 ]

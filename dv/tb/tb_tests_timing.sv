@@ -271,11 +271,114 @@ module tb_tests_timing
     end
   endtask
 
+  // edge at the end of each cycle in which a decision left on m_axis
+  longint unsigned handshake_edges[$];
+
+  always @(posedge tb_top.clk) begin
+    if (tb_top.rst_n && tb_top.m_axis_tvalid && tb_top.m_axis_tready) handshake_edges.push_back(tb_clock::cycle + 1);
+  end
+
+  // a command written at the tick after edge q completes at edge q + 2 and acts in the cycle that
+  // ends at edge q + 3; the held decision is let out for one cycle so that the cycle after it
+  // leaves, in which it counts, ends offset edges before the command's cycle
+  task automatic command_near_count(input logic [31:0] command, input int offset, input string label);
+    bit error;
+    longint unsigned base;
+    longint unsigned queued;
+    longint unsigned completed;
+    longint unsigned left;
+    int unsigned seen;
+
+    seen = handshake_edges.size();
+    @(tb_clock::tick);
+    base = tb_clock::cycle;
+    fork
+      begin
+        @(tb_clock::tick);
+        queued = tb_clock::cycle;
+        tb_apb::write(REG_CMD, command, error);
+        completed = tb_clock::cycle;
+      end
+      begin
+        repeat (1 - offset) @(tb_clock::tick);
+        tb_top.u_sequencer.mode = READY_ALWAYS;
+        @(tb_clock::tick);
+        tb_top.u_sequencer.mode = READY_STALLED;
+      end
+    join
+    tb_lib::cycles(4);
+    if (error) tb_error({label, ": command refused"});
+    if (completed != queued + 2)
+      tb_error($sformatf("%s: write completed %0d cycles after it was queued, not 2", label, completed - queued));
+    if (handshake_edges.size() != seen + 1) begin
+      tb_error($sformatf("%s: %0d decisions left, expected 1", label, handshake_edges.size() - seen));
+      return;
+    end
+    left = handshake_edges[seen];
+    if (left + 1 + longint'(offset) != queued + 3)
+      tb_error($sformatf("%s: decision left in the cycle ending at edge %0d, placed at %0d", label, left,
+                         queued + 2 - longint'(offset)));
+    tb_info($sformatf("%s: decision left in the cycle ending at edge %0d, counts at %0d, command acts at %0d",
+                      label, left, left + 1, queued + 3));
+  endtask
+
+  // a snapshot or a clear acting one cycle before, in and one cycle after the cycle in which a
+  // decision counts, that is, the cycle after it leaves on m_axis
+  task automatic test_stats_lag();
+    tb_code code;
+    tb_job job;
+    bit ok;
+    int unsigned live;
+    int unsigned snapshot;
+    string label;
+    logic [31:0] commands[2];
+    logic [31:0] value;
+    logic [APB_ADDR_W-1:0] address;
+
+    code = small_code(1);
+    tb_lib::configure(code);
+    tb_stream::gap_max = 0;
+    tb_lib::write_reg(REG_CMD, CMD_CLEAR);
+    tb_top.u_sequencer.mode = READY_STALLED;
+    commands = '{CMD_SNAPSHOT, CMD_CLEAR};
+    live = 0;
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int offset = -1; offset <= 1; offset++) begin
+        label = $sformatf("statistics lag, %s acting %0d cycles from the count cycle",
+                          (kind == 0) ? "snapshot" : "clear", offset);
+        job = tb_lib::new_job(code, 16 + 4 * kind + offset, JOB_ZERO, 16'h0);
+        tb_lib::expect_job(job);
+        tb_lib::send_job(job, 0, ok);
+        tb_lib::cycles(200);
+        if (tb_top.m_axis_tvalid !== 1'b1) tb_error({label, ": no decision held on m_axis"});
+        command_near_count(commands[kind], offset, label);
+        if (kind == 0) begin
+          snapshot = live + ((offset > 0) ? 1 : 0);
+          live++;
+        end else begin
+          live = (offset < 0) ? 1 : 0;
+          tb_lib::write_reg(REG_CMD, CMD_SNAPSHOT);
+          snapshot = live;
+        end
+        for (int index = 0; index <= 3; index++) begin
+          address = APB_ADDR_W'(REG_STAT_BASE + index * 4);
+          if (index == 3) address = APB_ADDR_W'(REG_HIST_BASE + CONVERGED_BIN * 4);
+          tb_lib::read_reg(address, value);
+          if (value !== snapshot)
+            tb_error($sformatf("%s: register %h reads %0d, expected %0d", label, address, value, snapshot));
+        end
+      end
+    end
+    tb_top.u_sequencer.mode = READY_ALWAYS;
+    tb_lib::drain(2000);
+  endtask
+
   task automatic run(input string name, output bit found);
     found = 1'b1;
     case (name)
       "timing_covers": test_covers();
       "bank_switch": test_bank_switch();
+      "stats_lag": test_stats_lag();
       default: found = 1'b0;
     endcase
   endtask
