@@ -52,6 +52,16 @@ TESTS = [
     ("stats_lag", "small"),
     ("port_reset_one_edge", "small"),
     ("port_first_cycle_one_edge", "small"),
+    ("sliding_latency", "full"),
+    ("sliding_period", "full"),
+    ("sliding_flush", "small"),
+    ("sliding_reset", "small"),
+    ("sliding_overrun", "small"),
+    ("sliding_backpressure", "small"),
+    ("sliding_disable", "small"),
+    ("sliding_code_switch", "small"),
+    ("sliding_first_cycle", "small"),
+    ("sliding_expiry", "small"),
 ]
 
 # unit testbenches: name, file list, top

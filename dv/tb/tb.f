@@ -2,6 +2,7 @@ dv/tb/tb_pkg.sv
 dv/tb/tb_bus_pkg.sv
 dv/tb/tb_lib_pkg.sv
 dv/tb/tb_timing_pkg.sv
+dv/tb/tb_sliding_pkg.sv
 dv/tb/tb_apb_master.sv
 dv/tb/tb_aggregator.sv
 dv/tb/tb_sequencer.sv
@@ -16,4 +17,5 @@ dv/tb/tb_tests_flow.sv
 dv/tb/tb_tests_control.sv
 dv/tb/tb_tests_ports.sv
 dv/tb/tb_tests_timing.sv
+dv/tb/tb_tests_sliding.sv
 dv/tb/tb_top.sv
