@@ -105,7 +105,8 @@ store's configured flag. TREADY therefore first rises in the cycle after ``STATU
 logic of ingest sees only the registered head entry, and its take signal returns to the slice as a ready.
 
 Ingest registers for each bank the lane mask below z, the last beat (MB - 1), the last beat of a round and the room of
-the admission rule (DEADLINE less the job time), and a beat selects the copy of its bank. A bank's fields change only
+the admission rule (DEADLINE less the job time), and a beat selects the copy of its bank. It also registers for each bank the sliding
+enable and the block-row MB - C BPR at which the new rounds of a later window start. A bank's fields change only
 while it is the shadow bank with no job in flight, and a bank becomes active long after its last write, so the copy of
 every bank in use matches its fields.
 
