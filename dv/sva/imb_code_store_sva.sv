@@ -40,8 +40,21 @@ module imb_code_store_sva
   logic [BANKS-1:0] in_flight;
   logic             switch_allowed_q;
   logic             active_bank_q;
+  logic             out_of_reset_q;
 
   assign busy = store_regfile_status_o.busy;
+
+  // A reset that spans one rising edge is already released when the checks of that edge run,
+  // so disable iff does not cover them. Checks that reach back across an edge are guarded by
+  // this flop, which reads 0 at the first edge after every reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   assign llr_write_bank = llr_ram_addr[TABLE_ADDR_W-1];
   assign support_write_bank = support_ram_addr[TABLE_ADDR_W-1];
 
@@ -51,13 +64,14 @@ module imb_code_store_sva
 
     // banks in use are frozen
     a_cfg_frozen_in_flight :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight[bank] |=> $stable(
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      in_flight[bank] ##1 out_of_reset_q |-> $stable(
         store_cfg_o[bank]
     ));
 
     a_cfg_frozen_active :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (store_active_bank_o == BANK_W'(bank)) |=> $stable(
+      (store_active_bank_o == BANK_W'(bank)) ##1 out_of_reset_q |-> $stable(
         store_cfg_o[bank]
     ));
 
@@ -95,7 +109,7 @@ module imb_code_store_sva
     !busy |-> !llr_copy_busy && !support_copy_busy);
 
   a_busy_ends_with_pulse :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_of_reset_q && $fell(
       busy
   ) |-> store_regfile_status_o.commit_done || store_regfile_status_o.commit_error);
 
@@ -112,7 +126,8 @@ module imb_code_store_sva
     store_regfile_status_o.commit_error |=> !store_regfile_status_o.commit_error);
 
   a_busy_cfg_frozen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (busy && !flop_copy) |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (busy && !flop_copy) ##1 out_of_reset_q |-> $stable(
       store_cfg_o
   ));
 
@@ -127,7 +142,7 @@ module imb_code_store_sva
     (busy && regfile_store_commit_i) |-> !commit_start);
 
   a_commit_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_start |=> busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_start ##1 out_of_reset_q |-> busy);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,7 +168,7 @@ module imb_code_store_sva
 
   a_configured_sticky :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_configured_o |=> store_configured_o);
+    store_configured_o ##1 out_of_reset_q |-> store_configured_o);
 
   // datapath reads always win
   a_llr_read_served :
@@ -174,14 +189,14 @@ module imb_code_store_sva
 
   a_req_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (regfile_store_cfg_req_i.valid && !store_regfile_cfg_rsp_o.done)
-        |=> regfile_store_cfg_req_i.valid && $stable(
+    regfile_store_cfg_req_i.valid && !store_regfile_cfg_rsp_o.done ##1 out_of_reset_q
+    |-> regfile_store_cfg_req_i.valid && $stable(
       regfile_store_cfg_req_i
   ));
 
   a_rsp_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    store_regfile_cfg_rsp_o.done |=> !store_regfile_cfg_rsp_o.done);
+    store_regfile_cfg_rsp_o.done ##1 out_of_reset_q |-> !store_regfile_cfg_rsp_o.done);
 
   a_busy_write_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

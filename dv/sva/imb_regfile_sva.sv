@@ -41,6 +41,7 @@ module imb_regfile_sva
   logic [IRQ_W-1:0] irq_model_q;
   logic [IRQ_W-1:0] irq_enable_model_q;
   logic             write_done;
+  logic             out_of_reset_q;
 
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
@@ -98,6 +99,17 @@ module imb_regfile_sva
     end
   end
 
+  // A reset that spans one rising edge is already released when the checks of that edge run,
+  // so disable iff does not cover them. Checks that reach back across an edge are guarded by
+  // this flop, which reads 0 at the first edge after every reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // local read data is taken in the first access cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     complete && !pwrite_i && (paddr_i == REG_IRQ_STATUS) |-> prdata_o[IRQ_W-1:0] == $past(
@@ -105,7 +117,7 @@ module imb_regfile_sva
   ))
   else $error("irq status read differs from the set and clear history");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_of_reset_q |-> irq_o == $past(
       |(irq_model_q & irq_enable_model_q)
   ))
   else $error("irq_o is not the registered masked status");
@@ -121,13 +133,14 @@ module imb_regfile_sva
   else $error("wait state on a local write or a configuration flop field");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    setup && !pwrite_i && !addr_config |=> !pready_o ##1 pready_o)
+    setup && !pwrite_i && !addr_config ##1 out_of_reset_q
+    |-> !pready_o ##1 (pready_o || !out_of_reset_q))
   else $error("local read without exactly one wait state");
 
   // a read right behind a commit command already sees the commit busy
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    setup && !pwrite_i && (paddr_i == REG_STATUS) && regfile_store_commit_o
-    |=> ##1 complete && prdata_o[1])
+    setup && !pwrite_i && (paddr_i == REG_STATUS) && regfile_store_commit_o ##1 out_of_reset_q [*2]
+    |-> complete && prdata_o[1])
   else $error("status read right after a commit misses the busy flag");
 
   // a configuration write that meets a commit on its way to the store is refused at once
@@ -159,8 +172,8 @@ module imb_regfile_sva
   else $error("configuration request outside a configuration access");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    regfile_store_cfg_req_o.valid && !store_regfile_cfg_rsp_i.done
-    |=> regfile_store_cfg_req_o.valid && $stable(
+    regfile_store_cfg_req_o.valid && !store_regfile_cfg_rsp_i.done ##1 out_of_reset_q
+    |-> regfile_store_cfg_req_o.valid && $stable(
       regfile_store_cfg_req_o
   ))
   else $error("configuration request dropped or changed before done");
@@ -170,7 +183,8 @@ module imb_regfile_sva
   else $error("store answered without a request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    regfile_store_cfg_req_o.valid && store_regfile_cfg_rsp_i.done |=> !regfile_store_cfg_req_o.valid)
+    regfile_store_cfg_req_o.valid && store_regfile_cfg_rsp_i.done ##1 out_of_reset_q
+    |-> !regfile_store_cfg_req_o.valid)
   else $error("configuration request held after done");
 
   // commands
@@ -180,7 +194,7 @@ module imb_regfile_sva
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     setup && cmd_commit_write && (store_regfile_status_i.busy || regfile_store_commit_o)
-    |=> pslverr_o ##1 !any_command)
+    ##1 out_of_reset_q |-> pslverr_o ##1 !any_command)
   else $error("refused commit write acted");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) any_command |-> $past(
