@@ -70,6 +70,18 @@ module imb_code_store
   } deadline_reg_t;
 
   typedef struct packed {
+    logic [23:0] reserved_high;
+    logic [3:0]  commit_rounds;
+    logic [2:0]  reserved_low;
+    logic        enable;
+  } sliding_reg_t;
+
+  typedef struct packed {
+    logic [7:0]  reserved;
+    logic [23:0] mask;
+  } commit_mask_reg_t;
+
+  typedef struct packed {
     logic [15:0] reserved;
     logic [15:0] flips;
   } outcome_reg_t;
@@ -84,12 +96,14 @@ module imb_code_store
   } slot_reg_t;
 
   typedef union packed {
-    geometry_reg_t  geometry;
-    decode_reg_t    decode;
-    threshold_reg_t threshold;
-    deadline_reg_t  deadline;
-    outcome_reg_t   outcome;
-    slot_reg_t      slot;
+    geometry_reg_t    geometry;
+    decode_reg_t      decode;
+    threshold_reg_t   threshold;
+    deadline_reg_t    deadline;
+    sliding_reg_t     sliding;
+    commit_mask_reg_t commit_mask;
+    outcome_reg_t     outcome;
+    slot_reg_t        slot;
   } cfg_reg_t;
 
   typedef enum logic [1:0] {
@@ -104,6 +118,8 @@ module imb_code_store
     logic                     decode;
     logic                     threshold;
     logic                     deadline;
+    logic                     sliding;
+    logic                     commit_mask;
     logic                     outcome;
     logic                     slot;
     logic [OUTCOME_ROW_W-1:0] outcome_row;
@@ -120,6 +136,8 @@ module imb_code_store
     field.decode = (addr == REG_CFG_DECODE);
     field.threshold = (addr == REG_CFG_THRESHOLD);
     field.deadline = (addr == REG_CFG_DEADLINE);
+    field.sliding = (addr == REG_CFG_SLIDING);
+    field.commit_mask = (addr == REG_CFG_COMMIT_MASK);
     field.outcome = (addr[APB_ADDR_W-1:6] == REG_CFG_OUTCOME_MAP[APB_ADDR_W-1:6]);
     field.slot = (addr[APB_ADDR_W-1:9] == REG_CFG_SLOT_BASE[APB_ADDR_W-1:9])
                  && (int'(field.slot_row) < int'(MB_MAX));
@@ -130,13 +148,15 @@ module imb_code_store
   // The fields are disjoint, so the image is an and-or of the selected words, which keeps
   // the read from the APB address shallow.
   function automatic logic [APB_DATA_W-1:0] field_image(bank_cfg_t cfg, cfg_field_t field);
-    geometry_reg_t  geometry_reg;
-    decode_reg_t    decode_reg;
-    threshold_reg_t threshold_reg;
-    deadline_reg_t  deadline_reg;
-    outcome_reg_t   outcome_reg;
-    slot_reg_t      slot_reg;
-    slot_t          slot_selected;
+    geometry_reg_t    geometry_reg;
+    decode_reg_t      decode_reg;
+    threshold_reg_t   threshold_reg;
+    deadline_reg_t    deadline_reg;
+    sliding_reg_t     sliding_reg;
+    commit_mask_reg_t commit_mask_reg;
+    outcome_reg_t     outcome_reg;
+    slot_reg_t        slot_reg;
+    slot_t            slot_selected;
 
     slot_selected = '0;
     for (int row = 0; row < MB_MAX; row++) begin
@@ -166,6 +186,13 @@ module imb_code_store
     deadline_reg = '0;
     deadline_reg.deadline = 12'(cfg.deadline);
 
+    sliding_reg = '0;
+    sliding_reg.enable = cfg.sliding.enable;
+    sliding_reg.commit_rounds = 4'(cfg.sliding.commit_rounds);
+
+    commit_mask_reg = '0;
+    commit_mask_reg.mask = 24'(cfg.sliding.commit_mask);
+
     outcome_reg = '0;
     outcome_reg.flips = 16'(cfg.outcome_map[field.outcome_row]);
 
@@ -178,6 +205,8 @@ module imb_code_store
            | ({APB_DATA_W{field.decode}} & decode_reg)
            | ({APB_DATA_W{field.threshold}} & threshold_reg)
            | ({APB_DATA_W{field.deadline}} & deadline_reg)
+           | ({APB_DATA_W{field.sliding}} & sliding_reg)
+           | ({APB_DATA_W{field.commit_mask}} & commit_mask_reg)
            | ({APB_DATA_W{field.outcome}} & outcome_reg)
            | ({APB_DATA_W{field.slot}} & slot_reg);
   endfunction
@@ -259,6 +288,8 @@ module imb_code_store
   logic                                                 is_decode;
   logic                                                 is_threshold;
   logic                                                 is_deadline;
+  logic                                                 is_sliding;
+  logic                                                 is_commit_mask;
   logic                                                 is_outcome;
   logic                                                 is_slot;
   logic                                                 is_llr;
@@ -324,6 +355,8 @@ module imb_code_store
   assign is_decode = req_field.decode;
   assign is_threshold = req_field.threshold;
   assign is_deadline = req_field.deadline;
+  assign is_sliding = req_field.sliding;
+  assign is_commit_mask = req_field.commit_mask;
   assign is_outcome = req_field.outcome;
   assign is_slot = req_field.slot;
   assign is_llr = (req_addr[APB_ADDR_W-1:12] == REG_CFG_LLR_BASE[APB_ADDR_W-1:12])
@@ -331,7 +364,8 @@ module imb_code_store
   assign is_support = (req_addr[APB_ADDR_W-1:13] == REG_CFG_SUPPORT_BASE[APB_ADDR_W-1:13])
                       && (int'(support_col) < int'(NB_MAX))
                       && (int'(support_half) < int'(SUPPORT_HALVES));
-  assign is_flop = is_geometry || is_decode || is_threshold || is_deadline || is_outcome || is_slot;
+  assign is_flop = is_geometry || is_decode || is_threshold || is_deadline || is_sliding
+                   || is_commit_mask || is_outcome || is_slot;
   assign is_table = is_llr || is_support;
   assign is_mapped = (req.addr[1:0] == 2'b00) && (is_flop || is_table);
 
@@ -395,6 +429,13 @@ module imb_code_store
     end
     if (write_field.deadline) begin
       shadow_cfg_written.deadline = CYCLES_W'(merged.deadline.deadline);
+    end
+    if (write_field.sliding) begin
+      shadow_cfg_written.sliding.enable = merged.sliding.enable;
+      shadow_cfg_written.sliding.commit_rounds = MB_W'(merged.sliding.commit_rounds);
+    end
+    if (write_field.commit_mask) begin
+      shadow_cfg_written.sliding.commit_mask = NB_MAX'(merged.commit_mask.mask);
     end
     if (write_field.outcome) begin
       shadow_cfg_written.outcome_map[write_field.outcome_row] = OUTCOME_W'(merged.outcome.flips);
@@ -476,6 +517,7 @@ module imb_code_store
       .store_check_norm_i    (shadow_cfg.norm),
       .store_check_iter_cap_i(shadow_cfg.iter_cap),
       .store_check_logicals_i(shadow_cfg.logicals),
+      .store_check_sliding_i (shadow_cfg.sliding),
       .check_store_done_o    (check_done),
       .check_store_error_o   (check_error)
   );

@@ -3,16 +3,17 @@ module imb_commit_check
 #(
     parameter int unsigned ERROR_W = CERR_W
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           store_check_start_i,
-    input  geometry_t                      store_check_geometry_i,
-    input  row_slots_t [       MB_MAX-1:0] store_check_rows_i,
-    input  logic       [       NORM_W-1:0] store_check_norm_i,
-    input  logic       [       ITER_W-1:0] store_check_iter_cap_i,
-    input  logic       [LOGICAL_CNT_W-1:0] store_check_logicals_i,
-    output logic                           check_store_done_o,
-    output logic       [       ERROR_W-1:0] check_store_error_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             store_check_start_i,
+    input  geometry_t                        store_check_geometry_i,
+    input  row_slots_t   [       MB_MAX-1:0] store_check_rows_i,
+    input  logic         [       NORM_W-1:0] store_check_norm_i,
+    input  logic         [       ITER_W-1:0] store_check_iter_cap_i,
+    input  logic         [LOGICAL_CNT_W-1:0] store_check_logicals_i,
+    input  sliding_cfg_t                     store_check_sliding_i,
+    output logic                             check_store_done_o,
+    output logic         [      ERROR_W-1:0] check_store_error_o
 );
 
   localparam int unsigned COLS = 1 << COL_W;
@@ -36,31 +37,38 @@ module imb_commit_check
   row_slots_t                                 row_selected;
   logic                                       row_valid_q;
   logic                                       row_active_q;
+  logic                                       row_commit_q;
   logic                                       slot_col_error_q;
   logic                                       slot_dup_error_q;
   logic                                       shift_error_q;
+  logic                                       commit_mask_error_q;
   logic         [     COLS-1:0][WEIGHT_W-1:0] weight_q;
   logic                                       done_q;
-  logic         [   ERROR_W-1:0]               error_q;
+  logic         [  ERROR_W-1:0]               error_q;
 
   logic                                       walk_last;
   logic                                       row_load;
   logic                                       row_col_error;
   logic                                       row_dup_error;
   logic                                       row_shift_error;
+  logic                                       row_mask_error;
   logic         [     COLS-1:0][WEIGHT_W-1:0] weight_d;
   logic                                       weight_error;
   logic                                       geometry_error;
   logic                                       framing_error;
   logic                                       iter_cap_error;
   logic                                       decode_error;
-  logic         [   ERROR_W-1:0]               error_d;
+  logic                                       sliding_error;
+  logic         [  ERROR_W-1:0]               error_d;
   logic         [FRAMING_W-1:0]               framing_beats;
+  logic         [FRAMING_W-1:0]               commit_beats;
+  logic         [     COLS-1:0]               commit_mask;
   geometry_t                                  geometry;
 
-  assign geometry  = store_check_geometry_i;
-  assign walk_last = (step_q == STEP_W'(MB_MAX));
-  assign row_load  = (state_q == CHECK_WALK) && (step_q < STEP_W'(MB_MAX));
+  assign geometry    = store_check_geometry_i;
+  assign commit_mask = COLS'(store_check_sliding_i.commit_mask);
+  assign walk_last   = (step_q == STEP_W'(MB_MAX));
+  assign row_load    = (state_q == CHECK_WALK) && (step_q < STEP_W'(MB_MAX));
 
   // walk state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -113,9 +121,11 @@ module imb_commit_check
     if (!rst_ni) begin
       row_q <= '0;
       row_active_q <= 1'b0;
+      row_commit_q <= 1'b0;
     end else if (row_load) begin
       row_q <= row_selected;
       row_active_q <= (MB_W'(step_q) < geometry.mb);
+      row_commit_q <= (FRAMING_W'(step_q) < commit_beats);
     end
   end
 
@@ -124,10 +134,13 @@ module imb_commit_check
     row_col_error   = 1'b0;
     row_dup_error   = 1'b0;
     row_shift_error = 1'b0;
+    row_mask_error  = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       if (row_q[slot].valid) begin
         if (NB_W'(row_q[slot].col) >= geometry.nb) begin
           row_col_error = 1'b1;
+        end else if (!commit_mask[row_q[slot].col]) begin
+          row_mask_error = 1'b1;
         end
         if (Z_W'(row_q[slot].shift) >= geometry.z) begin
           row_shift_error = 1'b1;
@@ -176,6 +189,18 @@ module imb_commit_check
     end
   end
 
+  // The commit mask rule takes the block-rows below C x BPR, also those at or above MB. A slot
+  // naming a column at or above NB needs no mask bit, and a column past NB_MAX reads as clear.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_mask_error_q <= 1'b0;
+    end else if (store_check_start_i && (state_q == CHECK_IDLE)) begin
+      commit_mask_error_q <= 1'b0;
+    end else if (row_valid_q && row_commit_q) begin
+      commit_mask_error_q <= commit_mask_error_q | row_mask_error;
+    end
+  end
+
   // bank-wide rules
   always_comb begin
     weight_error = 1'b0;
@@ -187,6 +212,8 @@ module imb_commit_check
   end
 
   assign framing_beats = FRAMING_W'(geometry.rounds) * FRAMING_W'(geometry.beats_per_round);
+  assign commit_beats = FRAMING_W'(store_check_sliding_i.commit_rounds)
+                        * FRAMING_W'(geometry.beats_per_round);
 
   assign geometry_error = (geometry.mb == '0) || (int'(geometry.mb) > int'(MB_MAX))
                           || (geometry.nb == '0) || (int'(geometry.nb) > int'(NB_MAX))
@@ -197,6 +224,11 @@ module imb_commit_check
                           || (store_check_iter_cap_i > ITER_W'(ITER_CAP_MAX));
   assign decode_error = (store_check_norm_i == '0) || (store_check_norm_i > NORM_W'(16))
                         || (store_check_logicals_i > LOGICAL_CNT_W'(LOGICALS));
+  assign sliding_error = store_check_sliding_i.enable
+                         && ((geometry.rounds < MB_W'(2))
+                             || (store_check_sliding_i.commit_rounds == '0)
+                             || (store_check_sliding_i.commit_rounds >= geometry.rounds)
+                             || commit_mask_error_q);
 
   always_comb begin
     error_d = '0;
@@ -208,6 +240,7 @@ module imb_commit_check
     error_d[CERR_COL_WEIGHT] = weight_error;
     error_d[CERR_ITER_CAP] = iter_cap_error;
     error_d[CERR_DECODE] = decode_error;
+    error_d[CERR_SLIDING] = sliding_error;
   end
 
   // verdict

@@ -20,6 +20,9 @@ module imb_code_store_sva
     input table_req_t                                          conf_store_support_req_i,
     input logic            [       BANKS-1:0][JOB_COUNT_W-1:0] job_count_q,
     input logic                                                commit_start,
+    input logic                                                check_done,
+    input logic            [      CERR_W-1:0]                  check_error,
+    input bank_cfg_t                                           shadow_cfg,
     input logic                                                flop_copy,
     input logic                                                flop_write_q,
     input logic                                                llr_copy_busy,
@@ -33,14 +36,79 @@ module imb_code_store_sva
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic             busy;
-  logic             llr_write_bank;
-  logic             support_write_bank;
-  logic [BANKS-1:0] bound;
-  logic [BANKS-1:0] in_flight;
-  logic             switch_allowed_q;
-  logic             active_bank_q;
-  logic             out_of_reset_q;
+  logic                      busy;
+  logic                      llr_write_bank;
+  logic                      support_write_bank;
+  logic         [ BANKS-1:0] bound;
+  logic         [ BANKS-1:0] in_flight;
+  logic                      switch_allowed_q;
+  logic                      active_bank_q;
+  logic                      out_of_reset_q;
+  logic                      cfg_read_done;
+  logic                      cfg_write_done;
+  sliding_cfg_t              sliding_written;
+  bank_cfg_t                 active_cfg;
+  logic         [CERR_W-1:0] rules_failed;
+
+  // commit rules from the rule table, evaluated on the whole shadow bank at once
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [CERR_W-1:0] commit_rules(bank_cfg_t cfg);
+    logic [CERR_W-1:0] failed;
+    int weight[1 << COL_W];
+    int commit_rows;
+    logic mask_missing;
+    failed = '0;
+    mask_missing = 1'b0;
+    commit_rows = int'(cfg.sliding.commit_rounds) * int'(cfg.geometry.beats_per_round);
+    for (int col = 0; col < (1 << COL_W); col++) begin
+      weight[col] = 0;
+    end
+    failed[CERR_GEOMETRY] = (cfg.geometry.mb == '0) || (int'(cfg.geometry.mb) > int'(MB_MAX))
+                            || (cfg.geometry.nb == '0) || (int'(cfg.geometry.nb) > int'(NB_MAX))
+                            || (int'(cfg.geometry.z) < 2) || (int'(cfg.geometry.z) > int'(Z_MAX));
+    failed[CERR_FRAMING] = (cfg.geometry.rounds == '0) || (cfg.geometry.beats_per_round == '0)
+                           || (int'(cfg.geometry.rounds) * int'(cfg.geometry.beats_per_round)
+                               != int'(cfg.geometry.mb));
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (cfg.rows[row][slot].valid && (row < int'(cfg.geometry.mb))) begin
+          weight[cfg.rows[row][slot].col]++;
+          if (int'(cfg.rows[row][slot].col) >= int'(cfg.geometry.nb)) begin
+            failed[CERR_SLOT_COL] = 1'b1;
+          end
+          if (int'(cfg.rows[row][slot].shift) >= int'(cfg.geometry.z)) begin
+            failed[CERR_SHIFT] = 1'b1;
+          end
+          for (int other = 0; other < SLOTS; other++) begin
+            if ((other != slot) && cfg.rows[row][other].valid
+                && (cfg.rows[row][other].col == cfg.rows[row][slot].col)) begin
+              failed[CERR_SLOT_DUP] = 1'b1;
+            end
+          end
+        end
+        if (cfg.rows[row][slot].valid && (row < commit_rows)
+            && (int'(cfg.rows[row][slot].col) < int'(cfg.geometry.nb))
+            && ((int'(cfg.rows[row][slot].col) >= int'(NB_MAX))
+                || !cfg.sliding.commit_mask[cfg.rows[row][slot].col])) begin
+          mask_missing = 1'b1;
+        end
+      end
+    end
+    for (int col = 0; col < (1 << COL_W); col++) begin
+      if (weight[col] > int'(COL_WEIGHT_MAX)) begin
+        failed[CERR_COL_WEIGHT] = 1'b1;
+      end
+    end
+    failed[CERR_ITER_CAP] = (cfg.iter_cap == '0) || (int'(cfg.iter_cap) > int'(ITER_CAP_MAX));
+    failed[CERR_DECODE] = (cfg.norm == '0) || (int'(cfg.norm) > 16)
+                          || (int'(cfg.logicals) > int'(LOGICALS));
+    failed[CERR_SLIDING] = cfg.sliding.enable
+                           && ((int'(cfg.geometry.rounds) < 2) || (cfg.sliding.commit_rounds == '0)
+                               || (cfg.sliding.commit_rounds >= cfg.geometry.rounds)
+                               || mask_missing);
+    return failed;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign busy = store_regfile_status_o.busy;
 
@@ -143,6 +211,94 @@ module imb_code_store_sva
 
   a_commit_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_start ##1 out_of_reset_q |-> busy);
+
+  // commit check
+  assign rules_failed = commit_rules(shadow_cfg);
+
+  a_check_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_start ##1 out_of_reset_q [*(MB_MAX + 3)] |-> check_done);
+
+  a_check_rules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done |-> (check_error == rules_failed));
+
+  c_sliding_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_done && check_error[CERR_SLIDING]);
+
+  c_sliding_accepted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done && (check_error == '0) && shadow_cfg.sliding.enable);
+
+  // sliding-window fields of the shadow bank: read, written with strobes, copied, reset
+  assign cfg_read_done = regfile_store_cfg_req_i.valid && !regfile_store_cfg_req_i.write
+                         && store_regfile_cfg_rsp_o.done && !store_regfile_cfg_rsp_o.error;
+  assign cfg_write_done = regfile_store_cfg_req_i.valid && regfile_store_cfg_req_i.write
+                          && store_regfile_cfg_rsp_o.done && !store_regfile_cfg_rsp_o.error;
+
+  always_comb begin
+    sliding_written = shadow_cfg.sliding;
+    if (regfile_store_cfg_req_i.strb[0]) begin
+      sliding_written.enable = regfile_store_cfg_req_i.wdata[0];
+      sliding_written.commit_rounds = MB_W'(regfile_store_cfg_req_i.wdata[7:4]);
+    end
+    for (int col = 0; col < NB_MAX; col++) begin
+      if (regfile_store_cfg_req_i.strb[col/8]) begin
+        sliding_written.commit_mask[col] = regfile_store_cfg_req_i.wdata[col];
+      end
+    end
+  end
+
+  a_sliding_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_read_done && (regfile_store_cfg_req_i.addr == REG_CFG_SLIDING)
+    |-> (store_regfile_cfg_rsp_o.rdata
+         == {24'b0, 4'(shadow_cfg.sliding.commit_rounds), 3'b0, shadow_cfg.sliding.enable}));
+
+  a_commit_mask_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_read_done && (regfile_store_cfg_req_i.addr == REG_CFG_COMMIT_MASK)
+    |-> (store_regfile_cfg_rsp_o.rdata == APB_DATA_W'(shadow_cfg.sliding.commit_mask)));
+
+  a_sliding_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_SLIDING) ##1 out_of_reset_q [*2]
+    |-> (shadow_cfg.sliding.enable == $past(
+      sliding_written.enable, 2
+  )) && (shadow_cfg.sliding.commit_rounds == $past(
+      sliding_written.commit_rounds, 2
+  )) && $stable(
+      shadow_cfg.sliding.commit_mask
+  ));
+
+  a_commit_mask_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_COMMIT_MASK)
+    ##1 out_of_reset_q [*2]
+    |-> (shadow_cfg.sliding.commit_mask == $past(
+      sliding_written.commit_mask, 2
+  )) && $stable(
+      shadow_cfg.sliding.enable
+  ) && $stable(
+      shadow_cfg.sliding.commit_rounds
+  ));
+
+  assign active_cfg = store_cfg_o[store_active_bank_o];
+
+  a_copy_whole_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flop_copy ##1 out_of_reset_q |-> (shadow_cfg == $past(
+      active_cfg
+  )));
+
+  a_sliding_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> (store_cfg_o[0].sliding == '0)
+                                               && (store_cfg_o[1].sliding == '0));
+
+  c_sliding_written :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_SLIDING)
+    && (regfile_store_cfg_req_i.strb[0]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
