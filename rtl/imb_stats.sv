@@ -4,12 +4,12 @@ module imb_stats
     input logic clk_i,
     input logic rst_ni,
 
-    input stats_event_t  decision_stats_event_i,
-    // only the tag gap of the ingest event is counted here
+    input stats_event_t decision_stats_event_i,
+    // only the tag gap and the overrun of the ingest event are counted here
     /* verilator lint_off UNUSEDSIGNAL */
     input ingest_event_t ingest_stats_event_i,
-    input logic          core_stats_window_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic core_stats_window_i,
 
     input  logic            regfile_stats_snapshot_i,
     input  logic            regfile_stats_clear_i,
@@ -25,42 +25,49 @@ module imb_stats
     COUNT_CONVERGED = 2,
     COUNT_FRAME_ERRORS = 3,
     COUNT_TIMEOUTS = 4,
-    COUNT_TAG_GAPS = 5
+    COUNT_TAG_GAPS = 5,
+    COUNT_WINDOWS = 6,
+    COUNT_OVERRUNS = 7
   } counter_e;
+
+  localparam int unsigned COUNTERS = STAT_COUNTERS + 2;
+  localparam int unsigned DECISION_COUNTERS = COUNT_TIMEOUTS + 1;
 
   typedef logic [COUNTER_W-1:0] counter_t;
 
-  counter_t        [    STAT_COUNTERS-1:0] live_count_q;
+  counter_t        [         COUNTERS-1:0] live_count_q;
   counter_t        [        HIST_BINS-1:0] live_hist_q;
-  logic            [    STAT_COUNTERS-1:0] count_increment;
+  logic            [DECISION_COUNTERS-1:0] decision_increment;
+  logic            [DECISION_COUNTERS-1:0] decision_increment_q;
+  logic            [         COUNTERS-1:0] count_increment;
   logic            [        HIST_BINS-1:0] hist_increment;
+  logic            [        HIST_BINS-1:0] hist_increment_q;
   logic            [        HIST_BINS-1:0] hist_hit;
   logic            [$clog2(HIST_BINS)-1:0] event_bin;
-  counter_t        [    STAT_COUNTERS-1:0] count_next;
-  logic            [    STAT_COUNTERS-1:0] count_full;
+  counter_t        [         COUNTERS-1:0] count_next;
+  logic            [         COUNTERS-1:0] count_full;
   counter_t        [        HIST_BINS-1:0] hist_next;
   logic            [        HIST_BINS-1:0] hist_full;
   stats_snapshot_t                         snapshot_q;
 
-  // increments of this cycle
+  // decision leaving on m_axis
   always_comb begin
-    count_increment = '0;
-    count_increment[COUNT_DECISIONS] = decision_stats_event_i.valid;
-    count_increment[COUNT_ACCEPTS] = decision_stats_event_i.valid
-                                     && decision_stats_event_i.beat.accept;
-    count_increment[COUNT_CONVERGED] = decision_stats_event_i.valid
-                                       && decision_stats_event_i.beat.converged;
-    count_increment[COUNT_FRAME_ERRORS] = decision_stats_event_i.valid
+    decision_increment = '0;
+    decision_increment[COUNT_DECISIONS] = decision_stats_event_i.valid;
+    decision_increment[COUNT_ACCEPTS] = decision_stats_event_i.valid
+                                        && decision_stats_event_i.beat.accept;
+    decision_increment[COUNT_CONVERGED] = decision_stats_event_i.valid
+                                          && decision_stats_event_i.beat.converged;
+    decision_increment[COUNT_FRAME_ERRORS] = decision_stats_event_i.valid
         && (decision_stats_event_i.beat.status == STATUS_FRAME_ERROR);
-    count_increment[COUNT_TIMEOUTS] = decision_stats_event_i.valid
+    decision_increment[COUNT_TIMEOUTS] = decision_stats_event_i.valid
         && (decision_stats_event_i.beat.status == STATUS_TIMEOUT);
-    count_increment[COUNT_TAG_GAPS] = ingest_stats_event_i.tag_gap;
   end
 
   assign event_bin = decision_stats_event_i.beat.confidence[CONF_W-1:HIST_SHIFT];
 
   // The bin comes from the beat at the head of the output queue, which is
-  // known before the handshake, so the handshake only enables the counter.
+  // known before the handshake, so the handshake only gates the increment.
   always_comb begin
     hist_hit = '0;
     hist_hit[event_bin] = decision_stats_event_i.hist_eligible;
@@ -68,9 +75,30 @@ module imb_stats
 
   assign hist_increment = hist_hit & {HIST_BINS{decision_stats_event_i.valid}};
 
+  // The decoded decision event is registered before it enables a counter, to keep
+  // m_axis_tready_i off the counter enables. A decision counts one cycle after it leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_increment_q <= '0;
+      hist_increment_q <= '0;
+    end else begin
+      decision_increment_q <= decision_increment;
+      hist_increment_q <= hist_increment;
+    end
+  end
+
+  // increments of this cycle
+  always_comb begin
+    count_increment = '0;
+    count_increment[DECISION_COUNTERS-1:0] = decision_increment_q;
+    count_increment[COUNT_TAG_GAPS] = ingest_stats_event_i.tag_gap;
+    count_increment[COUNT_WINDOWS] = core_stats_window_i;
+    count_increment[COUNT_OVERRUNS] = ingest_stats_event_i.overrun;
+  end
+
   // Next values with their carry out, which also flags saturation. The carry
-  // has a reader, so the handshake cannot be folded into the carry chain.
-  for (genvar index = 0; index < STAT_COUNTERS; index++) begin : g_count_next
+  // has a reader, so the enable cannot be folded into the carry chain.
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_count_next
     assign {count_full[index], count_next[index]} = {1'b0, live_count_q[index]} + 1'b1;
   end
 
@@ -79,7 +107,7 @@ module imb_stats
   end
 
   // live counters, saturating; a clear drops the increment of its own cycle
-  for (genvar index = 0; index < STAT_COUNTERS; index++) begin : g_count
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_count
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         live_count_q[index] <= '0;
@@ -97,7 +125,7 @@ module imb_stats
         live_hist_q[bin] <= '0;
       end else if (regfile_stats_clear_i) begin
         live_hist_q[bin] <= '0;
-      end else if (hist_increment[bin] && !hist_full[bin]) begin
+      end else if (hist_increment_q[bin] && !hist_full[bin]) begin
         live_hist_q[bin] <= hist_next[bin];
       end
     end
@@ -114,6 +142,8 @@ module imb_stats
       snapshot_q.frame_errors <= live_count_q[COUNT_FRAME_ERRORS];
       snapshot_q.timeouts <= live_count_q[COUNT_TIMEOUTS];
       snapshot_q.tag_gaps <= live_count_q[COUNT_TAG_GAPS];
+      snapshot_q.windows <= live_count_q[COUNT_WINDOWS];
+      snapshot_q.overruns <= live_count_q[COUNT_OVERRUNS];
       snapshot_q.hist <= live_hist_q;
     end
   end

@@ -4,34 +4,42 @@ module imb_stats_sva
     input logic                                      clk_i,
     input logic                                      rst_ni,
     input stats_event_t                              decision_stats_event_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input ingest_event_t                             ingest_stats_event_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                      core_stats_window_i,
     input logic                                      regfile_stats_snapshot_i,
     input logic                                      regfile_stats_clear_i,
     input stats_snapshot_t                           stats_regfile_snapshot_o,
-    input logic            [STAT_COUNTERS-1:0][31:0] live_count_q,
+    input logic            [STAT_COUNTERS+1:0][31:0] live_count_q,
     input logic            [    HIST_BINS-1:0][31:0] live_hist_q
 );
 
+  localparam int unsigned COUNTERS = STAT_COUNTERS + 2;
   localparam int unsigned SUM_W = 32 + $clog2(HIST_BINS) + 1;
 
-  // counter order of the snapshot registers
+  // counter order of the live counters
   localparam int unsigned DECISIONS = 0;
   localparam int unsigned ACCEPTS = 1;
   localparam int unsigned CONVERGED = 2;
   localparam int unsigned FRAME_ERRORS = 3;
   localparam int unsigned TIMEOUTS = 4;
   localparam int unsigned TAG_GAPS = 5;
+  localparam int unsigned DECODED_WINDOWS = 6;
+  localparam int unsigned OVERRUNS = 7;
 
   logic [SUM_W-1:0] hist_sum;
   logic [SUM_W-1:0] error_sum;
   logic decisions_saturated;
-  logic [STAT_COUNTERS-1:0][31:0] previous_count_q;
+  logic [COUNTERS-1:0][31:0] previous_count_q;
   logic [HIST_BINS-1:0][31:0] previous_hist_q;
   logic previous_clear_q;
   logic previous_snapshot_q;
-  logic [STAT_COUNTERS-1:0] event_increment;
-  logic [STAT_COUNTERS-1:0] previous_increment_q;
+  logic [COUNTERS-1:0] event_increment;
+  logic [COUNTERS-1:0] previous_increment_q;
   logic [HIST_BINS-1:0] previous_bin_q;
+  logic [TIMEOUTS:0] decision_left_q;
+  logic [HIST_BINS-1:0] bin_left_q;
   stats_snapshot_t previous_output_q;
 
   always_comb begin
@@ -44,16 +52,33 @@ module imb_stats_sva
   assign error_sum = SUM_W'(live_count_q[FRAME_ERRORS]) + SUM_W'(live_count_q[TIMEOUTS]);
   assign decisions_saturated = (live_count_q[DECISIONS] == '1);
 
+  // A decision counts in the cycle after it leaves, other events in their own cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_left_q <= '0;
+      bin_left_q <= '0;
+    end else begin
+      decision_left_q <= '0;
+      bin_left_q <= '0;
+      if (decision_stats_event_i.valid) begin
+        decision_left_q[DECISIONS] <= 1'b1;
+        decision_left_q[ACCEPTS] <= decision_stats_event_i.beat.accept;
+        decision_left_q[CONVERGED] <= decision_stats_event_i.beat.converged;
+        decision_left_q[FRAME_ERRORS] <= (decision_stats_event_i.beat.status == 2'd1);
+        decision_left_q[TIMEOUTS] <= (decision_stats_event_i.beat.status == 2'd2);
+        if (decision_stats_event_i.hist_eligible) begin
+          bin_left_q[decision_stats_event_i.beat.confidence[CONF_W-1:CONF_W-4]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_comb begin
     event_increment = '0;
-    if (decision_stats_event_i.valid) begin
-      event_increment[DECISIONS] = 1'b1;
-      event_increment[ACCEPTS] = decision_stats_event_i.beat.accept;
-      event_increment[CONVERGED] = decision_stats_event_i.beat.converged;
-      event_increment[FRAME_ERRORS] = (decision_stats_event_i.beat.status == 2'd1);
-      event_increment[TIMEOUTS] = (decision_stats_event_i.beat.status == 2'd2);
-    end
+    event_increment[TIMEOUTS:DECISIONS] = decision_left_q;
     event_increment[TAG_GAPS] = ingest_stats_event_i.tag_gap;
+    event_increment[DECODED_WINDOWS] = core_stats_window_i;
+    event_increment[OVERRUNS] = ingest_stats_event_i.overrun;
   end
 
   // values of the previous cycle
@@ -73,10 +98,7 @@ module imb_stats_sva
       previous_clear_q <= regfile_stats_clear_i;
       previous_snapshot_q <= regfile_stats_snapshot_i;
       previous_increment_q <= event_increment;
-      previous_bin_q <= '0;
-      if (decision_stats_event_i.valid && decision_stats_event_i.hist_eligible) begin
-        previous_bin_q[decision_stats_event_i.beat.confidence[CONF_W-1:CONF_W-4]] <= 1'b1;
-      end
+      previous_bin_q <= bin_left_q;
     end
   end
 
@@ -94,6 +116,8 @@ module imb_stats_sva
         && (stats_regfile_snapshot_o.frame_errors == previous_count_q[FRAME_ERRORS])
         && (stats_regfile_snapshot_o.timeouts == previous_count_q[TIMEOUTS])
         && (stats_regfile_snapshot_o.tag_gaps == previous_count_q[TAG_GAPS])
+        && (stats_regfile_snapshot_o.windows == previous_count_q[DECODED_WINDOWS])
+        && (stats_regfile_snapshot_o.overruns == previous_count_q[OVERRUNS])
         && (stats_regfile_snapshot_o.hist == previous_hist_q));
 
   // clear
@@ -102,7 +126,7 @@ module imb_stats_sva
     previous_clear_q |-> (live_count_q == '0) && (live_hist_q == '0));
 
   // counting
-  for (genvar index = 0; index < STAT_COUNTERS; index++) begin : g_count
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_count
     a_count_step :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !previous_clear_q
@@ -141,6 +165,20 @@ module imb_stats_sva
 
   c_clear_drops_event :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_stats_clear_i && decision_left_q[DECISIONS]);
+
+  c_clear_keeps_event :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
     regfile_stats_clear_i && decision_stats_event_i.valid);
+
+  c_snapshot_misses_event :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_stats_snapshot_i && decision_left_q[DECISIONS]);
+
+  c_window_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_stats_window_i);
+
+  c_overrun_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ingest_stats_event_i.overrun);
 
 endmodule
