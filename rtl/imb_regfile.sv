@@ -170,7 +170,7 @@ module imb_regfile
     end else if (paddr_i == REG_IRQ_ENABLE) begin
       local_rdata[IRQ_W-1:0] = irq_enable_q;
     end else if (paddr_i == REG_COMMIT_ERROR) begin
-      local_read_only  = 1'b1;
+      local_read_only = 1'b1;
       local_rdata[CERR_W-1:0] = store_regfile_status_i.error_code;
     end else if ((paddr_i >= REG_STAT_BASE) && (paddr_i <= STAT_LAST)) begin
       local_read_only = 1'b1;
@@ -178,6 +178,12 @@ module imb_regfile
     end else if ((paddr_i >= REG_HIST_BASE) && (paddr_i <= HIST_LAST)) begin
       local_read_only = 1'b1;
       local_rdata = stats_regfile_snapshot_i.hist[hist_index];
+    end else if (paddr_i == REG_STAT_WINDOWS) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.windows;
+    end else if (paddr_i == REG_STAT_OVERRUNS) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.overruns;
     end else begin
       local_hit = 1'b0;
     end

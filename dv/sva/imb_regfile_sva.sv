@@ -4,29 +4,30 @@ module imb_regfile_sva
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                             psel_i,
-    input logic                             penable_i,
-    input logic                             pwrite_i,
-    input logic          [  APB_ADDR_W-1:0] paddr_i,
-    input logic          [  APB_DATA_W-1:0] pwdata_i,
-    input logic          [APB_DATA_W/8-1:0] pstrb_i,
-    input logic          [  APB_DATA_W-1:0] prdata_o,
-    input logic                             pready_o,
-    input logic                             pslverr_o,
-    input logic                             irq_o,
-    input logic                             regfile_ingest_enable_o,
-    input logic                             regfile_ingest_flush_o,
-    input cfg_req_t                         regfile_store_cfg_req_o,
-    input cfg_rsp_t                         store_regfile_cfg_rsp_i,
-    input logic                             regfile_store_commit_o,
-    input store_status_t                    store_regfile_status_i,
-    input ingest_event_t                    ingest_regfile_event_i,
-    input stats_event_t                     decision_regfile_event_i,
-    input logic                             regfile_stats_snapshot_o,
-    input logic                             regfile_stats_clear_o
+    input logic                               psel_i,
+    input logic                               penable_i,
+    input logic                               pwrite_i,
+    input logic            [  APB_ADDR_W-1:0] paddr_i,
+    input logic            [  APB_DATA_W-1:0] pwdata_i,
+    input logic            [APB_DATA_W/8-1:0] pstrb_i,
+    input logic            [  APB_DATA_W-1:0] prdata_o,
+    input logic                               pready_o,
+    input logic                               pslverr_o,
+    input logic                               irq_o,
+    input logic                               regfile_ingest_enable_o,
+    input logic                               regfile_ingest_flush_o,
+    input cfg_req_t                           regfile_store_cfg_req_o,
+    input cfg_rsp_t                           store_regfile_cfg_rsp_i,
+    input logic                               regfile_store_commit_o,
+    input store_status_t                      store_regfile_status_i,
+    input ingest_event_t                      ingest_regfile_event_i,
+    input stats_event_t                       decision_regfile_event_i,
+    input logic                               regfile_stats_snapshot_o,
+    input logic                               regfile_stats_clear_o,
+    input stats_snapshot_t                    stats_regfile_snapshot_i
 );
 
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 6;
 
   logic             access;
   logic             complete;
@@ -58,7 +59,8 @@ module imb_regfile_sva
     addr_mapped = 1'b1;
     addr_read_only = 1'b0;
     case (paddr_i)
-      REG_ID, REG_STATUS, REG_COMMIT_ERROR: addr_read_only = 1'b1;
+      REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_WINDOWS, REG_STAT_OVERRUNS:
+      addr_read_only = 1'b1;
       REG_CTRL, REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE: addr_read_only = 1'b0;
       default: begin
         if ((paddr_i[1:0] == 2'b00) && (paddr_i >= REG_STAT_BASE)
@@ -76,6 +78,7 @@ module imb_regfile_sva
 
   // interrupt model
   assign irq_set = {
+    ingest_regfile_event_i.overrun,
     decision_regfile_event_i.valid && (decision_regfile_event_i.beat.status == STATUS_TIMEOUT),
     ingest_regfile_event_i.tag_gap,
     ingest_regfile_event_i.frame_error,
@@ -112,15 +115,45 @@ module imb_regfile_sva
 
   // local read data is taken in the first access cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    complete && !pwrite_i && (paddr_i == REG_IRQ_STATUS) |-> prdata_o[IRQ_W-1:0] == $past(
+    complete && !pwrite_i && (paddr_i == REG_IRQ_STATUS)
+    |-> (prdata_o == APB_DATA_W'($past(
       irq_model_q
-  ))
+  ))))
   else $error("irq status read differs from the set and clear history");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_IRQ_ENABLE)
+    |-> (prdata_o == APB_DATA_W'($past(
+      irq_enable_model_q
+  ))))
+  else $error("irq enable read differs from the written value");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_of_reset_q |-> irq_o == $past(
       |(irq_model_q & irq_enable_model_q)
   ))
   else $error("irq_o is not the registered masked status");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_COMMIT_ERROR)
+    |-> (prdata_o == APB_DATA_W'($past(
+      store_regfile_status_i.error_code
+  ))) && !pslverr_o)
+  else $error("commit error read differs from the store's rule bits");
+
+  // statistics snapshots of the sliding-window mode
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_WINDOWS)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.windows
+  )) && !pslverr_o)
+  else $error("window counter read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_OVERRUNS)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.overruns
+  )) && !pslverr_o)
+  else $error("overrun counter read differs from its snapshot");
 
   // reset levels
   assert property (@(posedge clk_i)
@@ -207,7 +240,8 @@ module imb_regfile_sva
 
   logic unused_fields;
   assign unused_fields = ^{pwdata_i, pstrb_i, store_regfile_cfg_rsp_i, store_regfile_status_i,
-                           ingest_regfile_event_i, decision_regfile_event_i};
+                           ingest_regfile_event_i, decision_regfile_event_i,
+                           stats_regfile_snapshot_i};
 
   // register accesses seen
   cover property (@(posedge clk_i) disable iff (!rst_ni) complete && pslverr_o && cmd_commit_write);
@@ -222,6 +256,8 @@ module imb_regfile_sva
     complete && addr_config && pslverr_o && pwrite_i);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) irq_set[4] && irq_enable_model_q[4]);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) irq_set[5] && irq_enable_model_q[5]);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     regfile_stats_snapshot_o && regfile_stats_clear_o);
