@@ -21,12 +21,16 @@
 #define IMB_HIST_BINS               16u
 #define IMB_HIST_BIN_SHIFT          3u
 #define IMB_REG_HIST(bin)           (IMB_REG_HIST_BASE + 4u * (unsigned)(bin))
+#define IMB_REG_STAT_WINDOWS        0x084u
+#define IMB_REG_STAT_OVERRUNS       0x088u
 
 /* shadow bank configuration */
 #define IMB_REG_CFG_GEOMETRY        0x100u
 #define IMB_REG_CFG_DECODE          0x104u
 #define IMB_REG_CFG_THRESHOLD       0x108u
 #define IMB_REG_CFG_DEADLINE        0x10Cu
+#define IMB_REG_CFG_SLIDING         0x114u
+#define IMB_REG_CFG_COMMIT_MASK     0x118u
 #define IMB_REG_CFG_OUTCOME_MAP_BASE 0x140u
 #define IMB_REG_CFG_SLOT_BASE       0x200u
 #define IMB_REG_CFG_LLR_BASE        0x1000u
@@ -91,12 +95,14 @@
 #define IMB_IRQ_TAG_GAP_MASK        0x00000008u
 #define IMB_IRQ_TIMEOUT_SHIFT       4u
 #define IMB_IRQ_TIMEOUT_MASK        0x00000010u
-#define IMB_IRQ_ALL_MASK            0x0000001Fu
+#define IMB_IRQ_OVERRUN_SHIFT       5u
+#define IMB_IRQ_OVERRUN_MASK        0x00000020u
+#define IMB_IRQ_ALL_MASK            0x0000003Fu
 #define IMB_IRQ_STATUS_RESET        0x00000000u
 #define IMB_IRQ_ENABLE_RESET        0x00000000u
 
 /* COMMIT_ERROR, one bit per failed rule */
-#define IMB_COMMIT_ERROR_MASK       0x000000FFu
+#define IMB_COMMIT_ERROR_MASK       0x000001FFu
 #define IMB_CERR_GEOMETRY           0x00000001u
 #define IMB_CERR_FRAMING            0x00000002u
 #define IMB_CERR_SLOT_COL           0x00000004u
@@ -105,6 +111,7 @@
 #define IMB_CERR_COL_WEIGHT         0x00000020u
 #define IMB_CERR_ITER_CAP           0x00000040u
 #define IMB_CERR_DECODE             0x00000080u
+#define IMB_CERR_SLIDING            0x00000100u
 #define IMB_COMMIT_ERROR_RESET      0x00000000u
 
 /* CFG_GEOMETRY */
@@ -142,6 +149,18 @@
 #define IMB_DEADLINE_SHIFT          0u
 #define IMB_DEADLINE_MASK           0x00000FFFu
 #define IMB_DEADLINE_RESET          0x000001B0u
+
+/* CFG_SLIDING, commit rounds C in bits 7:4 */
+#define IMB_SLIDING_ENABLE_SHIFT    0u
+#define IMB_SLIDING_ENABLE_MASK     0x00000001u
+#define IMB_SLIDING_COMMIT_ROUNDS_SHIFT 4u
+#define IMB_SLIDING_COMMIT_ROUNDS_MASK 0x000000F0u
+#define IMB_SLIDING_RESET           0x00000000u
+
+/* CFG_COMMIT_MASK, bit c set when a middle window commits block-column c */
+#define IMB_COMMIT_MASK_SHIFT       0u
+#define IMB_COMMIT_MASK_MASK        0x00FFFFFFu
+#define IMB_COMMIT_MASK_RESET       0x00000000u
 
 /* CFG_OUTCOME_MAP row i, bit j: correction bit j flips outcome bit i */
 #define IMB_OUTCOME_MAP_SHIFT       0u
