@@ -170,7 +170,8 @@ module tb_tests_timing
                          tb_top.u_scoreboard.received.size() - received_count));
   endtask
 
-  // a decision leaving in the clear cycle is lost, one leaving a cycle later is counted
+  // a decision counts one cycle after it leaves: one counted in the clear cycle is lost, one
+  // counted a cycle later is kept
   task automatic clear_with_decision(inout int unsigned tag);
     tb_file_job filler;
     bit ok;
@@ -185,9 +186,9 @@ module tb_tests_timing
       tag++;
     end
     tb_lib::cycles(600);
-    clear_at(1);
+    clear_at(0);
     check_snapshot("clear", 0, 0, 0, 0, 0);
-    clear_at(2);
+    clear_at(1);
     check_snapshot("clear", 1, accepts, 1, 0, 1);
     tb_top.u_sequencer.mode = READY_ALWAYS;
     tb_lib::drain(2000);
