@@ -30,6 +30,8 @@ class QcCode:
     logicals: np.ndarray = None
     dual: np.ndarray = None
     notes: dict = field(default_factory=dict)
+    column_rounds: np.ndarray = None
+    stack: object = None
 
     @property
     def mb(self):
@@ -266,7 +268,77 @@ def window(code, rounds):
         logicals[:, t * base_nb : (t + 1) * base_nb] = code.logicals
     out.logicals = logicals
     out.notes = dict(code.notes, rounds=rounds)
+    out.column_rounds = np.concatenate([np.repeat(np.arange(rounds), base_nb), np.repeat(np.arange(rounds), base_mb)])
+    out.stack = lambda count: window(code, count)
     return out
+
+
+def space_time(name, z, bpr, data, present, past, rounds, round_logicals):
+    """Stack of rounds of one template: block-row r of round t names data block-column d of
+    round t at shift s for every (r, d, s) in present, data block-column d of round t - 1 for
+    every (r, d, s) in past, and the measurement columns of rounds t and t - 1 at shift 0."""
+    meas_first = rounds * data
+    rows = []
+    for t in range(rounds):
+        for r in range(bpr):
+            row = [(t * data + d, s) for rr, d, s in present if rr == r]
+            if t > 0:
+                row += [((t - 1) * data + d, s) for rr, d, s in past if rr == r]
+            row.append((meas_first + t * bpr + r, 0))
+            if t > 0:
+                row.append((meas_first + (t - 1) * bpr + r, 0))
+            rows.append(row)
+    nb = rounds * (data + bpr)
+    code = QcCode(name=f"{name}_r{rounds}", z=z, nb=nb, rows=rows, rounds=rounds)
+    code.kinds = np.concatenate([np.full(rounds * data, DATA, np.uint8), np.full(rounds * bpr, MEASUREMENT, np.uint8)])
+    code.logicals = np.zeros((len(round_logicals), nb, z), dtype=np.uint8)
+    for t in range(rounds):
+        code.logicals[:, t * data : (t + 1) * data] = round_logicals
+    code.column_rounds = np.concatenate([np.repeat(np.arange(rounds), data), np.repeat(np.arange(rounds), bpr)])
+    code.notes = {"rounds": rounds, "data_per_round": data}
+    code.stack = lambda count: space_time(name, z, bpr, data, present, past, count, round_logicals)
+    return code
+
+
+def random_space_time(name, rounds, bpr, z, data, seed, logicals=4, past_slots=1):
+    """Random template with every data block-column named once in its own round and
+    past_slots times, at random shifts, by the next round."""
+    rng = np.random.default_rng(seed)
+    present = [(int(rng.integers(bpr)) if d >= bpr else d, d, int(rng.integers(z))) for d in range(data)]
+    past = []
+    for d in rng.choice(data, size=min(past_slots, data), replace=False):
+        past.append((int(rng.integers(bpr)), int(d), int(rng.integers(z))))
+    round_logicals = (rng.random((logicals, data, z)) < 0.3).astype(np.uint8)
+    return space_time(name, z, bpr, data, present, past, rounds, round_logicals)
+
+
+def toric_code(l, m):
+    """Toric code on an l x m torus as the BB code A = 1 + x, B = 1 + y. With gcd(l, m) = 2 the
+    generator (1, 1) spans half the group, so the QC form has two block-rows and Z = lm / 2."""
+    return bivariate_bicycle(f"toric{l}x{m}", l, m, [(0, 0), (1, 0)], [(0, 0), (0, 1)], measurement=False)
+
+
+def toric_window(rounds=4, l=6, m=8):
+    return window(toric_code(l, m), rounds)
+
+
+def commit_mask(code, commit_rounds):
+    """Data and measurement block-columns of the first commit_rounds rounds, checked against
+    commit rule 8: every block-column named by a committed block-row is in the mask."""
+    mask = sum(1 << col for col in range(code.nb) if code.column_rounds[col] < commit_rounds)
+    for slots in code.rows[: commit_rounds * code.bpr]:
+        assert all((mask >> col) & 1 for col, _ in slots), "commit mask misses a committed column"
+    return mask
+
+
+def required_mask(code, commit_rounds):
+    """Every block-column named by a block-row below commit_rounds x BPR, the least mask rule 8 takes."""
+    return sum(1 << col for col in {col for slots in code.rows[: commit_rounds * code.bpr] for col, _ in slots})
+
+
+def attempt_code(code, commit_rounds, windows):
+    """The whole attempt of W + (windows - 1) C rounds as one stack, for its syndromes and logical flips."""
+    return code.stack(code.rounds + (windows - 1) * commit_rounds)
 
 
 def random_code(name, mb, nb, z, slots, seed, logicals=LOGICAL_LIMIT, rounds=1, col_weight=COL_WEIGHT_LIMIT):

@@ -258,3 +258,64 @@ def confidence_pass(arith, p, supports):
         correction |= bit.astype(np.int64) << l
         confidence = np.minimum(confidence, magnitude[:, support].min(axis=1))
     return confidence, correction
+
+
+def carry(code_rows, z, syndrome, posterior, first_row, columns):
+    """Detector rows from first_row up with the hard decisions of the committed
+    block-columns XORed in, as the next window receives them."""
+    lanes = np.arange(z)
+    hard = np.asarray(posterior) < 0
+    rows = np.asarray(syndrome)[:, first_row:].astype(bool)
+    for r in range(first_row, len(code_rows)):
+        for col, shift in code_rows[r]:
+            if columns[col]:
+                rows[:, r - first_row] ^= hard[:, col, (lanes + shift) % z]
+    return rows.astype(np.uint8)
+
+
+@dataclass
+class AttemptResult:
+    converged: np.ndarray
+    iterations: np.ndarray
+    confidence: np.ndarray
+    correction: np.ndarray
+    windows: list
+
+
+def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr, commit_rounds, commit_mask,
+                   depth=PIPE_DEPTH, fixed=True):
+    """Sliding-window decoding of attempts sharing one configuration.
+
+    detectors: (frames, rows, z) bits of whole attempts, rows = MB + k C BPR.
+    Middle windows count only the block-columns of commit_mask in their
+    confidence pass and hand the rest of their syndrome on as the carry."""
+    mb = len(code_rows)
+    step = commit_rounds * bpr
+    detectors = np.asarray(detectors, dtype=np.uint8)
+    frames, total = detectors.shape[0], detectors.shape[1]
+    assert 0 < step < mb and total >= mb and (total - mb) % step == 0, "attempt is not W + k C rounds"
+    columns = np.array([(commit_mask >> col) & 1 for col in range(nb)], dtype=bool)
+    supports = np.asarray(supports)
+    committed = supports * columns[None, :, None].astype(supports.dtype)
+
+    arith = Arithmetic(fixed, norm)
+    converged = np.ones(frames, dtype=bool)
+    iterations = np.zeros(frames, dtype=np.int32)
+    confidence = np.full(frames, arith.full_scale(), dtype=np.int64 if fixed else np.float64)
+    correction = np.zeros(frames, dtype=np.int64)
+    windows = []
+    syndrome = detectors[:, :mb]
+    count = (total - mb) // step + 1
+    for j in range(count):
+        final = j == count - 1
+        result = decode(code_rows, nb, z, priors, syndrome, supports if final else committed, norm, cap, depth, fixed)
+        windows.append(result)
+        converged &= result.converged
+        iterations = np.maximum(iterations, result.iterations)
+        confidence = np.minimum(confidence, result.confidence)
+        correction ^= result.correction
+        if not final:
+            start = mb + j * step
+            retained = carry(code_rows, z, syndrome, result.posterior, step, columns)
+            syndrome = np.concatenate([retained, detectors[:, start : start + step]], axis=1)
+    return AttemptResult(converged, iterations, confidence, correction, windows)

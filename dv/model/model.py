@@ -23,10 +23,14 @@ REG_IRQ_ENABLE = 0x014
 REG_COMMIT_ERROR = 0x018
 REG_STAT_BASE = 0x020
 REG_HIST_BASE = 0x040
+REG_STAT_WINDOWS = 0x084
+REG_STAT_OVERRUNS = 0x088
 REG_GEOMETRY = 0x100
 REG_DECODE = 0x104
 REG_THRESHOLD = 0x108
 REG_DEADLINE = 0x10C
+REG_SLIDING = 0x114
+REG_COMMIT_MASK = 0x118
 REG_OUTCOME_MAP = 0x140
 REG_SLOT_BASE = 0x200
 REG_LLR_BASE = 0x1000
@@ -42,6 +46,8 @@ IRQ_COMMIT_ERROR = 1
 IRQ_FRAME_ERROR = 2
 IRQ_TAG_GAP = 3
 IRQ_TIMEOUT = 4
+IRQ_OVERRUN = 5
+IRQ_BITS = 0x3F
 
 CERR_GEOMETRY = 0
 CERR_FRAMING = 1
@@ -51,6 +57,7 @@ CERR_SHIFT = 4
 CERR_COL_WEIGHT = 5
 CERR_ITER_CAP = 6
 CERR_DECODE = 7
+CERR_SLIDING = 8
 
 STATUS_DECODED = 0
 STATUS_FRAME_ERROR = 1
@@ -100,6 +107,9 @@ class Bank:
     threshold: int = 0
     check_mask: int = 0
     deadline: int = 432
+    sliding: int = 0
+    commit_rounds: int = 0
+    commit_mask: int = 0
     outcome_map: list = field(default_factory=lambda: [1 << i for i in range(OUTCOME_W)])
     slots: np.ndarray = None
     llr: np.ndarray = None
@@ -131,6 +141,9 @@ class Bank:
     def supports(self):
         return self.support[: self.nb, : self.logicals, : self.z].transpose(1, 0, 2)
 
+    def commit_columns(self):
+        return np.array([(self.commit_mask >> col) & 1 for col in range(self.nb)], dtype=bool)
+
     def validate(self):
         error = 0
         b = self.build
@@ -158,15 +171,49 @@ class Bank:
             error |= 1 << CERR_ITER_CAP
         if not (1 <= self.norm <= 16 and self.logicals <= 16):
             error |= 1 << CERR_DECODE
+        if self.sliding and not self.sliding_legal():
+            error |= 1 << CERR_SLIDING
         return error
+
+    def sliding_legal(self):
+        if not (self.rounds >= 2 and 1 <= self.commit_rounds < self.rounds):
+            return False
+        # mask bits at and above NB count as clear
+        mask = self.commit_mask & ((1 << self.nb) - 1)
+        for r in range(min(self.commit_rounds * self.bpr, self.build.mb_max)):
+            for valid, col, _ in self.slots[r]:
+                if valid and not (mask >> int(col)) & 1:
+                    return False
+        return True
 
 
 @dataclass
 class Job:
+    """A job, or an attempt of one or more windows in sliding mode. beats holds the
+    raw beats of the whole attempt, syndrome the window being received."""
+
     tag: int
     bank: Bank
+    bank_index: int = 0
     beats: list = field(default_factory=list)
     outcome: int = 0
+    window: int = 0
+    row: int = 0
+    syndrome: np.ndarray = None
+    converged: bool = True
+    iterations: int = 0
+    confidence: int = decoder.CONF_FULL
+    correction: int = 0
+
+    def __post_init__(self):
+        if self.syndrome is None:
+            self.syndrome = np.zeros((self.bank.mb, self.bank.z), dtype=np.uint8)
+
+    def fold(self, converged, iterations, confidence, correction):
+        self.converged = self.converged and converged
+        self.iterations = max(self.iterations, iterations)
+        self.confidence = min(self.confidence, confidence)
+        self.correction ^= correction
 
 
 def decision_word(tag, accept, converged, status, iterations, confidence, correction, corrected):
@@ -185,6 +232,15 @@ def parity16(value):
     return bin(value & 0xFFFF).count("1") & 1
 
 
+def round_index(number):
+    """TUSER round index of round number of an attempt or job: 0, 1, .., 7, 1, .., 7, 1, .."""
+    return 0 if number == 0 else (number - 1) % 7 + 1
+
+
+def lanes_of(value, z):
+    return np.array([(value >> lane) & 1 for lane in range(z)], dtype=np.uint8)
+
+
 def detector_bits(job):
     """Window syndrome (mb, z) from the raw beats of a complete job."""
     bank = job.bank
@@ -195,28 +251,29 @@ def detector_bits(job):
     return detectors
 
 
-def decode_job(bank, detectors, depth=decoder.PIPE_DEPTH):
+def decode_window(bank, syndrome, final, depth=decoder.PIPE_DEPTH):
+    """One window of an attempt; a middle window's confidence pass sees the committed
+    block-columns only. Returns the window's fields and its carry (None when final)."""
+    supports = bank.supports()
+    columns = bank.commit_columns()
+    if not final:
+        supports = supports * columns[None, :, None].astype(supports.dtype)
     result = decoder.decode(
-        bank.code_rows(),
-        bank.nb,
-        bank.z,
-        bank.priors(),
-        detectors[None],
-        bank.supports(),
-        bank.norm,
-        bank.iter_cap,
-        depth=depth,
+        bank.code_rows(), bank.nb, bank.z, bank.priors(), syndrome[None], supports, bank.norm, bank.iter_cap, depth=depth
     )
-    return (
+    fields = (
         bool(result.converged[0]),
         int(result.iterations[0]),
         int(result.confidence[0]),
         int(result.correction[0]),
     )
+    if final:
+        return fields, None
+    first = bank.commit_rounds * bank.bpr
+    return fields, decoder.carry(bank.code_rows(), bank.z, syndrome[None], result.posterior, first, columns)[0]
 
 
-def decide(bank, tag, outcome, detectors, depth=decoder.PIPE_DEPTH):
-    converged, iterations, confidence, correction = decode_job(bank, detectors, depth)
+def decision(bank, tag, outcome, converged, iterations, confidence, correction):
     corrected = 0
     for i in range(OUTCOME_W):
         bit = ((outcome >> i) & 1) ^ parity16(bank.outcome_map[i] & correction)
@@ -247,6 +304,12 @@ class Block:
         self.live_hist = [0] * HIST_BINS
         self.snap = dict.fromkeys(STAT_NAMES, 0)
         self.snap_hist = [0] * HIST_BINS
+        # Overruns depend on cycle timing and are never predicted, so a vector reads
+        # STAT_OVERRUNS with mask 0 and IRQ_STATUS without bit 5 unless it paces its windows.
+        self.live_windows = 0
+        self.snap_windows = 0
+        self.live_overruns = 0
+        self.snap_overruns = 0
         self.state = IDLE
         self.job = None
         self.last_tag = None
@@ -276,6 +339,11 @@ class Block:
             bank.check_mask = (data >> 16) & 0xFFFF
         elif addr == REG_DEADLINE:
             bank.deadline = data & 0xFFF
+        elif addr == REG_SLIDING:
+            bank.sliding = data & 1
+            bank.commit_rounds = (data >> 4) & b.geometry_mask["mb"]
+        elif addr == REG_COMMIT_MASK:
+            bank.commit_mask = data & ((1 << b.nb_max) - 1)
         elif REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
             bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4] = data & 0xFFFF
         elif REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
@@ -305,6 +373,10 @@ class Block:
             return bank.threshold | bank.check_mask << 16
         if addr == REG_DEADLINE:
             return bank.deadline
+        if addr == REG_SLIDING:
+            return bank.sliding | bank.commit_rounds << 4
+        if addr == REG_COMMIT_MASK:
+            return bank.commit_mask
         if REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
             return bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4]
         if REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
@@ -342,9 +414,13 @@ class Block:
             if data & CMD_SNAPSHOT:
                 self.snap = dict(self.live)
                 self.snap_hist = list(self.live_hist)
+                self.snap_windows = self.live_windows
+                self.snap_overruns = self.live_overruns
             if data & CMD_CLEAR:
                 self.live = dict.fromkeys(STAT_NAMES, 0)
                 self.live_hist = [0] * HIST_BINS
+                self.live_windows = 0
+                self.live_overruns = 0
             if data & CMD_FLUSH:
                 self.flush()
             if data & CMD_COMMIT:
@@ -354,7 +430,7 @@ class Block:
             self.irq_status &= ~data
             return 0
         if addr == REG_IRQ_ENABLE:
-            self.irq_enable = data & 0x1F
+            self.irq_enable = data & IRQ_BITS
             return 0
         if self.is_config(addr):
             if self.busy:
@@ -387,6 +463,10 @@ class Block:
             return self.snap[STAT_NAMES[(addr - REG_STAT_BASE) // 4]], 0
         if REG_HIST_BASE <= addr < REG_HIST_BASE + 4 * HIST_BINS:
             return self.snap_hist[(addr - REG_HIST_BASE) // 4], 0
+        if addr == REG_STAT_WINDOWS:
+            return self.snap_windows, 0
+        if addr == REG_STAT_OVERRUNS:
+            return self.snap_overruns, 0
         value = self.read_config(addr)
         if value is None:
             return 0, 1
@@ -421,15 +501,16 @@ class Block:
     def flush(self):
         if self.state == OPEN:
             self.close(frame_error=True, outcome=0)
-        self.state = IDLE
+            self.state = DISCARD
+        else:
+            self.state = IDLE
 
     def start(self, tag):
         if self.last_tag is not None and tag != (self.last_tag + 1) & 0xFF:
             self.live["tag_gaps"] = min(COUNTER_MAX, self.live["tag_gaps"] + 1)
             self.irq_status |= 1 << IRQ_TAG_GAP
         self.last_tag = tag
-        self.job = Job(tag=tag, bank=copy.deepcopy(self.banks[self.active]))
-        self.job.bank_index = self.active
+        self.job = Job(tag=tag, bank=copy.deepcopy(self.banks[self.active]), bank_index=self.active)
         self.state = OPEN
 
     def beat(self, tdata, tuser, tlast):
@@ -456,24 +537,49 @@ class Block:
                 self.state = IDLE
         return self.decisions[before:]
 
-    def take(self, tdata, tag, round_index, outcome, tlast):
+    def take(self, tdata, tag, index, outcome, tlast):
         job = self.job
+        bank = job.bank
         k = len(job.beats)
-        mb, bpr = job.bank.mb, job.bank.bpr
-        if round_index != (k // bpr) % 8 or tag != job.tag:
+        if index != round_index(k // bank.bpr) or tag != job.tag:
             self.close(frame_error=True, outcome=0)
             self.state = IDLE if tlast else DISCARD
             return
-        job.beats.append(tdata & ((1 << job.bank.z) - 1))
-        if tlast and k < mb - 1:
+
+        # detectors run on across windows
+        raw = tdata & ((1 << bank.z) - 1)
+        detector = raw ^ job.beats[k - bank.bpr] if k >= bank.bpr else raw
+        job.beats.append(raw)
+        job.syndrome[job.row] = lanes_of(detector, bank.z)
+        ends = job.row == bank.mb - 1
+        job.row += 1
+
+        if tlast and not ends:
             self.close(frame_error=True, outcome=outcome)
             self.state = IDLE
-        elif k == mb - 1 and not tlast:
+        elif ends and not tlast and bank.sliding:
+            self.middle()
+        elif ends and not tlast:
             self.close(frame_error=True, outcome=0)
             self.state = DISCARD
-        elif k == mb - 1:
+        elif ends:
             self.close(frame_error=False, outcome=outcome)
             self.state = IDLE
+
+    def middle(self):
+        job = self.job
+        bank = job.bank
+        fields, retained = decode_window(bank, job.syndrome, final=False, depth=self.depth)
+        job.fold(*fields)
+        self.count_window()
+        restart = bank.mb - bank.commit_rounds * bank.bpr
+        job.syndrome = np.zeros_like(job.syndrome)
+        job.syndrome[:restart] = retained
+        job.row = restart
+        job.window += 1
+
+    def count_window(self):
+        self.live_windows = min(COUNTER_MAX, self.live_windows + 1)
 
     def close(self, frame_error, outcome):
         job, self.job = self.job, None
@@ -483,7 +589,12 @@ class Block:
             self.emit(word, False, 0)
         else:
             job.outcome = outcome
-            word, eligible, confidence = decide(job.bank, job.tag, outcome, detector_bits(job), self.depth)
+            fields, _ = decode_window(job.bank, job.syndrome, final=True, depth=self.depth)
+            job.fold(*fields)
+            self.count_window()
+            word, eligible, confidence = decision(
+                job.bank, job.tag, outcome, job.converged, job.iterations, job.confidence, job.correction
+            )
             self.emit(word, eligible, confidence)
         if self.busy:
             self.finish_commit()

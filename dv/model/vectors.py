@@ -78,16 +78,28 @@ class Session:
         for index in range(m.HIST_BINS):
             self.read(m.REG_HIST_BASE + 4 * index)
 
+    def snapshot_windows(self, paced=False):
+        """Every counter with the window and overrun counters. The overrun count is
+        only known when every window was paced at least T(b) after the one before."""
+        assert self.block.state != m.OPEN, "middle windows of an open attempt may still be decoding"
+        self.snapshot()
+        self.read(m.REG_STAT_WINDOWS)
+        self.read(m.REG_STAT_OVERRUNS, 0xFFFFFFFF if paced else 0)
+
+    def read_irq(self, paced=False):
+        self.read(m.REG_IRQ_STATUS, m.IRQ_BITS if paced else m.IRQ_BITS & ~(1 << m.IRQ_OVERRUN))
+
     # configuration
 
     def program(self, code, priors, norm=12, cap=32, logicals=None, threshold=16, mask=0,
-                deadline=BIG_DEADLINE, outcome_map=None, commit=True):
+                deadline=BIG_DEADLINE, outcome_map=None, commit=True, sliding=(0, 0, 0)):
         logicals = len(code.logicals) if logicals is None else logicals
         geometry = code.mb | code.nb << 4 | code.z << 9 | code.rounds << 16 | code.bpr << 20
         self.write(m.REG_GEOMETRY, geometry)
         self.write(m.REG_DECODE, norm | cap << 8 | logicals << 16)
         self.write(m.REG_THRESHOLD, threshold | mask << 16)
         self.write(m.REG_DEADLINE, deadline)
+        self.program_sliding(*sliding)
         rows = outcome_map or [1 << i for i in range(m.OUTCOME_W)]
         for i, row in enumerate(rows):
             if self.block.shadow.outcome_map[i] != row:
@@ -107,6 +119,13 @@ class Session:
         if commit:
             self.commit()
 
+    def program_sliding(self, enable, commit_rounds, commit_mask):
+        word = enable | commit_rounds << 4
+        if self.block.read_config(m.REG_SLIDING) != word:
+            self.write(m.REG_SLIDING, word)
+        if self.block.read_config(m.REG_COMMIT_MASK) != commit_mask:
+            self.write(m.REG_COMMIT_MASK, commit_mask)
+
     def program_slots(self, rows):
         for r, slots in enumerate(rows):
             for j in range(self.build.slots):
@@ -123,12 +142,17 @@ class Session:
 
     # jobs
 
-    def job(self, code, detectors, outcome=0, tag=None):
+    def job(self, code, detectors, outcome=0, tag=None, pace=0, commit_rounds=1):
+        """A job, or in sliding mode an attempt of any number of rounds. With pace, every
+        window after the first ends that many cycles after the beat before it."""
         tag = self.next_tag() if tag is None else tag
         raw = m.raw_beats(detectors, code.bpr)
-        for k in range(code.mb):
-            last = k == code.mb - 1
-            self.beat(m.pack_lanes(raw[k]), tag, (k // code.bpr) % 8, last, outcome if last else 0)
+        step = commit_rounds * code.bpr
+        for k in range(len(raw)):
+            last = k == len(raw) - 1
+            if pace and k >= code.mb and (k - code.mb + 1) % step == 0:
+                self.gap(pace)
+            self.beat(m.pack_lanes(raw[k]), tag, m.round_index(k // code.bpr), last, outcome if last else 0)
         return tag
 
     def next_tag(self):
@@ -720,6 +744,492 @@ def test_timing_jobs(rng):
     return s
 
 
+# sliding-window mode
+
+
+def window_time(code, cap):
+    depth = m.decoder.PIPE_DEPTH
+    return 16 + 2 * code.nb + (cap + 1) * max(code.mb, depth) + code.mb + 4 * depth
+
+
+def sliding_words(code, commit_rounds):
+    return (1, commit_rounds, codes.commit_mask(code, commit_rounds))
+
+
+def attempt_errors(code, commit_rounds, windows, p, frames, rng):
+    """Detectors and logical flips of whole attempts, measurement errors at half the data rate."""
+    whole = codes.attempt_code(code, commit_rounds, windows)
+    errors = codes.sample_errors(whole, p, p / 2, frames, rng)
+    detectors = whole.syndrome(errors).reshape(frames, whole.mb, whole.z).astype(np.uint8)
+    flips = whole.logical_flips(errors) @ (1 << np.arange(len(whole.logicals)))
+    return detectors, flips.astype(np.int64)
+
+
+def decode_attempts(code, priors, detectors, commit_rounds, mask, norm=12, cap=32, logicals=None):
+    supports = code.logicals if logicals is None else code.logicals[:logicals]
+    return m.decoder.decode_attempt(code.rows, code.nb, code.z, priors, detectors, supports, norm, cap, code.bpr,
+                                    commit_rounds, mask)
+
+
+def space_time_bpr1():
+    return codes.random_space_time("st", 8, 1, 32, 2, seed=51)
+
+
+def space_time_small():
+    code = codes.random_space_time("st_small", 3, 1, 4, 1, seed=52, logicals=3)
+    code.check_limits(mb_max=3, nb_max=6, z_max=4, slots=4)
+    return code
+
+
+def test_sliding_basic(rng):
+    s = start("sliding_basic")
+    plans = [
+        (space_time_bpr1(), [(1, (0, 1, 2, 12)), (7, (0, 1, 2))]),
+        (codes.toric_window(4, 4, 6), [(1, (0, 1, 2, 12)), (3, (0, 1, 2))]),
+    ]
+    first = True
+    for code, settings in plans:
+        code.check_limits()
+        priors = prior_table(code, 0.01, 0.005)
+        for commit_rounds, chains in settings:
+            s.note(f"{code.name}: BPR {code.bpr}, C {commit_rounds}, k = {', '.join(map(str, chains))}")
+            s.program(code, priors, norm=14, threshold=int(rng.integers(4, 12)), mask=0x00FF,
+                      sliding=sliding_words(code, commit_rounds))
+            if first:
+                s.enable()
+                first = False
+            for k in chains:
+                for p in (0.004, 0.015):
+                    detectors, flips = attempt_errors(code, commit_rounds, k + 1, p, 1, rng)
+                    s.job(code, detectors[0], int(flips[0]))
+            s.snapshot_windows()
+
+    s.note("windows paced at T(b): no overrun")
+    code = codes.toric_window(4, 4, 6)
+    priors = prior_table(code, 0.01, 0.005)
+    s.program(code, priors, norm=14, threshold=6, mask=0x00FF, sliding=sliding_words(code, 3))
+    s.drain()
+    s.write(m.REG_CMD, m.CMD_CLEAR)
+    s.write(m.REG_IRQ_STATUS, 1 << m.IRQ_OVERRUN)
+    for k in (1, 2, 2):
+        detectors, flips = attempt_errors(code, 3, k + 1, 0.015, 1, rng)
+        s.drain()
+        s.job(code, detectors[0], int(flips[0]), pace=window_time(code, 32), commit_rounds=3)
+    s.snapshot_windows(paced=True)
+    s.read_irq(paced=True)
+    return s
+
+
+def test_sliding_w1(rng):
+    """A measurement error in the last committed round of a middle window is taken out by
+    the carry, so the next window sees nothing of it and the attempt is clean."""
+    s = start("sliding_w1")
+    first = True
+    for code, settings in ((codes.toric_window(4, 4, 6), (1, 2, 3)), (space_time_bpr1(), (1, 4, 7))):
+        priors = prior_table(code, 0.01, 0.005)
+        for commit_rounds in settings:
+            k = 3
+            mask = codes.commit_mask(code, commit_rounds)
+            whole = codes.attempt_code(code, commit_rounds, k + 1)
+            meas_first = whole.nb - whole.rounds * code.bpr
+
+            # the second attempt of each case adds a data error of the final window, on a column of two checks
+            data = meas_first // whole.rounds
+            weights = whole.parity().sum(axis=0).reshape(whole.nb, code.z)[:, 0]
+            data_column = max(range((whole.rounds - 3) * data, (whole.rounds - 2) * data), key=lambda c: weights[c])
+            s.note(f"{code.name}: C {commit_rounds}, measurement error in round {commit_rounds} j - 1 of window j")
+            s.program(code, priors, norm=14, threshold=4, mask=0xFFFF, sliding=(1, commit_rounds, mask))
+            if first:
+                s.enable()
+                first = False
+            sent = 0
+            for j in range(k):
+                last_committed = j * commit_rounds + commit_rounds - 1
+                for row in range(code.bpr):
+                    for lane in rng.permutation(code.z):
+                        errors = np.zeros((2, whole.n), dtype=np.uint8)
+                        errors[:, (meas_first + last_committed * code.bpr + row) * code.z + lane] = 1
+                        errors[1, data_column * code.z + int(rng.integers(code.z))] = 1
+                        detectors = whole.syndrome(errors).reshape(2, whole.mb, whole.z).astype(np.uint8)
+                        flips = whole.logical_flips(errors) @ (1 << np.arange(len(whole.logicals)))
+                        result = decode_attempts(code, priors, detectors, commit_rounds, mask, norm=14)
+                        exact = np.array_equal(result.correction, flips)
+                        if code.name.startswith("toric"):
+                            assert exact and result.converged.all(), "toric window misses a committed measurement error"
+                        # A window that sees only the first detector of an error, at its last round, may stay
+                        # unconverged, so only the committing window of the lone measurement error and the
+                        # final window must converge.
+                        if not (exact and result.windows[j].converged[0] and result.windows[-1].converged.all()):
+                            continue
+                        for index in range(2):
+                            s.job(code, detectors[index], int(flips[index]))
+                        sent += 1
+                        break
+            assert sent >= k
+            s.snapshot_windows()
+    return s
+
+
+def test_sliding_zero(rng):
+    s = start("sliding_zero", m.SMALL)
+    code = space_time_small()
+    priors = rng.integers(3, 12, size=(code.nb, code.z))
+    first = True
+    for cap in (1, 4):
+        for commit_rounds in (1, 2):
+            k = 3
+            mask = codes.commit_mask(code, commit_rounds)
+            rows = code.mb + k * commit_rounds * code.bpr
+            frames = 3000
+            detectors = (rng.random((frames, rows, code.z)) < 0.15).astype(np.uint8)
+            detectors[: frames // 4, : code.mb] = 0
+            detectors[frames // 4 : frames // 4 + 8] = 0
+            result = decode_attempts(code, priors, detectors, commit_rounds, mask, cap=cap)
+            windows = result.windows
+            middle = windows[:-1]
+            nonzero = detectors.reshape(frames, -1).any(axis=1)
+            picks = [
+                ("every window at iteration zero", ~nonzero),
+                ("iteration-zero middle window", (middle[0].iterations == 0) & middle[0].converged & nonzero),
+                ("middle window converging before the cap",
+                 np.any([w.converged & (w.iterations > 0) & (w.iterations < cap) for w in middle], axis=0)),
+                ("middle window converging at the cap", np.any([w.converged & (w.iterations == cap) for w in middle], axis=0)),
+                ("middle window not converged", np.any([~w.converged for w in middle], axis=0)),
+                ("final window at iteration zero after decoded windows",
+                 (windows[-1].iterations == 0) & windows[-1].converged & (middle[0].iterations > 0)),
+            ]
+            s.note(f"cap {cap}, C {commit_rounds}")
+            s.program(code, priors, cap=cap, threshold=int(rng.integers(0, 6)), sliding=(1, commit_rounds, mask))
+            if first:
+                s.enable()
+                first = False
+            for label, hits in picks:
+                found = np.flatnonzero(hits)
+                if cap == 1 and label == "middle window converging before the cap":
+                    assert len(found) == 0
+                    continue
+                assert len(found) >= 2, f"cap {cap}, C {commit_rounds}: no attempt with {label}"
+                s.note(label)
+                for index in found[:2]:
+                    s.job(code, detectors[index], int(rng.integers(1 << 16)))
+            s.snapshot_windows()
+    return s
+
+
+def sliding_small_session(name, rng):
+    s = start(name, m.SMALL)
+    code = space_time_small()
+    priors = rng.integers(2, 12, size=(code.nb, code.z))
+    return s, code, priors
+
+
+def small_attempt(code, commit_rounds, k, rng):
+    rows = code.mb + k * commit_rounds * code.bpr
+    return (rng.random((rows, code.z)) < 0.2).astype(np.uint8)
+
+
+def test_sliding_errors(rng):
+    s, code, priors = sliding_small_session("sliding_errors", rng)
+    s.write(m.REG_IRQ_ENABLE, m.IRQ_BITS)
+    commit_rounds = 2
+    s.program(code, priors, cap=4, threshold=3, sliding=sliding_words(code, commit_rounds))
+    s.enable()
+
+    def good(k=None):
+        k = int(rng.integers(0, 3)) if k is None else k
+        s.job(code, small_attempt(code, commit_rounds, k, rng), int(rng.integers(1 << 16)))
+
+    def beats(tag, detectors, first, count, change=None):
+        """Beats first .. first + count - 1 of an attempt; change maps a beat to (index, tag, last)."""
+        raw = m.raw_beats(detectors, code.bpr)
+        for k in range(first, first + count):
+            index, beat_tag, last = m.round_index(k // code.bpr), tag, k == len(raw) - 1
+            if change and k in change:
+                index, beat_tag, last = change[k]
+            s.beat(m.pack_lanes(raw[k]), beat_tag, index, last, 0x1234 if last else 0)
+
+    # window 0 is beats 0 to 2, the middle window beats 3 and 4, the final window beats 5 and 6
+    positions = {"window 0": 1, "middle window": 3, "final window": 5}
+    for where, position in positions.items():
+        index = m.round_index(position)
+
+        s.note(f"early TLAST in the {where}")
+        detectors = small_attempt(code, commit_rounds, 2, rng)
+        beats(s.next_tag(), detectors, 0, position + 1, {position: (index, s.tag - 1, True)})
+        good()
+
+        s.note(f"wrong round index in the {where}")
+        tag = s.next_tag()
+        beats(tag, detectors, 0, len(detectors), {position: ((index + 3) % 8 or 2, tag, False)})
+        good()
+
+        s.note(f"wrong tag in the {where}")
+        tag = s.next_tag()
+        beats(tag, detectors, 0, len(detectors), {position: (index, (tag + 9) & 0xFF, False)})
+        good()
+
+        s.note(f"round index 0 with a new tag in the {where}")
+        tag = s.next_tag()
+        beats(tag, detectors, 0, position)
+        good()
+
+        s.note(f"flush in the {where}")
+        tag = s.next_tag()
+        beats(tag, detectors, 0, position + 1)
+        s.write(m.REG_CMD, m.CMD_FLUSH)
+        beats(tag, detectors, position + 1, len(detectors) - position - 1)
+        good()
+
+    s.note("TLAST on the first beat of an attempt")
+    detectors = small_attempt(code, commit_rounds, 1, rng)
+    beats(s.next_tag(), detectors, 0, 1, {0: (0, s.tag - 1, True)})
+    good(1)
+    s.snapshot_windows()
+    s.read_irq()
+
+    s.note("sliding enable clear: a window end without TLAST is rule e")
+    s.program(code, priors, cap=4, threshold=3, sliding=(0, commit_rounds, codes.commit_mask(code, commit_rounds)))
+    detectors = small_attempt(code, commit_rounds, 2, rng)
+    tag = s.next_tag()
+    beats(tag, detectors, 0, len(detectors))
+    s.job(code, small_attempt(code, commit_rounds, 0, rng), 0x0F0F)
+    s.snapshot_windows()
+
+    s.note("CTRL.enable cleared in the middle window")
+    s.program(code, priors, cap=4, threshold=3, sliding=sliding_words(code, commit_rounds))
+    detectors = small_attempt(code, commit_rounds, 2, rng)
+    tag = s.next_tag()
+    beats(tag, detectors, 0, 4)
+    s.write(m.REG_CTRL, 0)
+    beats(tag, detectors, 4, len(detectors) - 4)
+    s.read(m.REG_CTRL)
+    s.enable()
+    good()
+
+    s.note("commit with an attempt in flight: the attempt keeps C 2, the next attempts take C 1")
+    s.program(code, priors, cap=3, threshold=5, sliding=sliding_words(code, 1), commit=False)
+    detectors = small_attempt(code, commit_rounds, 2, rng)
+    tag = s.next_tag()
+    beats(tag, detectors, 0, 4)
+    s.write(m.REG_CMD, m.CMD_COMMIT)
+    s.write(m.REG_THRESHOLD, 7)
+    s.write(m.REG_CMD, m.CMD_COMMIT)
+    for _ in range(m.SMALL.mb_max + 4):
+        s.read(m.REG_ID)
+    s.read(m.REG_STATUS, 0x7)
+    beats(tag, detectors, 4, len(detectors) - 4)
+    s.settle()
+    for k in (0, 1, 3):
+        s.job(code, small_attempt(code, 1, k, rng), int(rng.integers(1 << 16)))
+    s.read(m.REG_SLIDING)
+    s.read(m.REG_THRESHOLD)
+    s.snapshot_windows()
+    s.read_irq()
+    return s
+
+
+def test_sliding_commit(rng):
+    s = start("sliding_commit")
+    code = codes.toric_window(4, 4, 6)
+    priors = prior_table(code, 0.01, 0.005)
+    commit_rounds = 2
+    mask = codes.commit_mask(code, commit_rounds)
+    s.program(code, priors, norm=14, threshold=6, sliding=(1, commit_rounds, mask))
+    s.enable()
+
+    def attempts():
+        for k in (0, 2):
+            detectors, flips = attempt_errors(code, commit_rounds, k + 1, 0.01, 1, rng)
+            s.job(code, detectors[0], int(flips[0]))
+
+    attempts()
+    geometry = code.mb | code.nb << 4 | code.z << 9 | code.rounds << 16 | code.bpr << 20
+    decode = 14 | 32 << 8 | len(code.logicals) << 16
+    word = 1 | commit_rounds << 4
+    committed = [col for col in range(code.nb) if (mask >> col) & 1]
+    missing = [committed[0], committed[-1], int(rng.choice(committed))]
+    cases = [
+        ("one round of eight block-rows", [(m.REG_GEOMETRY, geometry & ~(0xFF << 16) | 1 << 16 | 8 << 20)]),
+        ("C 0", [(m.REG_SLIDING, 1)]),
+        ("C equal to W", [(m.REG_SLIDING, 1 | 4 << 4)]),
+        ("C above W", [(m.REG_SLIDING, 1 | 15 << 4)]),
+        ("C 1, a column of block-row 1 missing", [(m.REG_SLIDING, 1 | 1 << 4),
+                                                  (m.REG_COMMIT_MASK, mask & ~(1 << code.rows[1][0][0]))]),
+        ("C 0 and cap 0", [(m.REG_SLIDING, 1), (m.REG_DECODE, decode & ~(0x3F << 8))]),
+        ("three rounds of two block-rows, C 2", [(m.REG_GEOMETRY, geometry & ~(0xF << 16) | 3 << 16)]),
+    ]
+    cases += [(f"committed column {col} missing", [(m.REG_COMMIT_MASK, mask & ~(1 << col))]) for col in missing]
+    restore = {m.REG_GEOMETRY: geometry, m.REG_SLIDING: word, m.REG_COMMIT_MASK: mask, m.REG_DECODE: decode}
+    for label, writes in cases:
+        s.note(f"refused: {label}")
+        for addr, value in writes:
+            s.write(addr, value)
+        s.commit()
+        assert s.block.commit_error
+        s.read(m.REG_COMMIT_ERROR)
+        s.read(m.REG_STATUS, 0x7)
+        s.read(m.REG_IRQ_STATUS, 0x3)
+        s.write(m.REG_IRQ_STATUS, 0x3)
+        for addr, _ in writes:
+            s.write(addr, restore[addr])
+    attempts()
+
+    s.note("register fields")
+    s.write(m.REG_SLIDING, 0xFFFFFFFF)
+    s.read(m.REG_SLIDING)
+    s.write(m.REG_COMMIT_MASK, 0xFFFFFFFF)
+    s.read(m.REG_COMMIT_MASK)
+
+    s.note("accepted with the enable clear: C 0, C above W, an empty mask")
+    for sliding in ((0, 0, mask), (0, 15, 0), (0, 4, mask & 0x5555)):
+        s.program(code, priors, norm=14, threshold=6, sliding=sliding)
+        s.read(m.REG_COMMIT_ERROR)
+        s.read(m.REG_IRQ_STATUS, 0x3)
+        s.write(m.REG_IRQ_STATUS, 0x3)
+        detectors, flips = attempt_errors(code, commit_rounds, 1, 0.01, 2, rng)
+        for index in range(2):
+            s.job(code, detectors[index], int(flips[index]))
+
+    s.note("mask bits at and above NB are ignored")
+    short = codes.toric_window(2, 4, 6)
+    short_priors = prior_table(short, 0.01, 0.005)
+    s.program(short, short_priors, norm=14, threshold=6, sliding=(1, 1, codes.commit_mask(short, 1) | 0xFFF000))
+    s.read(m.REG_COMMIT_ERROR)
+    for k in (1, 3):
+        detectors, flips = attempt_errors(short, 1, k + 1, 0.01, 1, rng)
+        s.job(short, detectors[0], int(flips[0]))
+    s.snapshot_windows()
+    return s
+
+
+def test_commit_rows(rng):
+    """Rules 2 to 5 look at block-rows below MB only."""
+    s = start("commit_rows", m.SMALL)
+    code = codes.small_codes()[0]
+    code.check_limits(mb_max=3, nb_max=6, z_max=4, slots=4)
+    priors = rng.integers(1, 12, size=(code.nb, code.z))
+    s.program(code, priors, cap=6, threshold=2)
+    s.enable()
+    col = code.rows[0][0][0]
+    unused = next(c for c in range(code.nb) if c not in [c2 for c2, _ in code.rows[0]])
+    geometry = code.mb | code.nb << 4 | code.z << 9 | code.rounds << 16 | code.bpr << 20
+
+    def jobs():
+        for _ in range(3):
+            s.job(code, (rng.random((code.mb, code.z)) < 0.3).astype(np.uint8), int(rng.integers(1 << 16)))
+
+    jobs()
+    above = [
+        ("duplicate block-column", [(col, 0), (col, 1)]),
+        ("shift at or above Z", [(col, 3)]),
+        ("block-column at or above NB", [(5, 0)]),
+        ("all three", [(col, 3), (col, 0), (5, 2)]),
+    ]
+    for label, row in above:
+        s.note(f"block-row {code.mb} (at MB): {label}, accepted")
+        s.program_slots(code.rows + [row])
+        s.commit()
+        assert s.block.commit_error == 0
+        s.read(m.REG_COMMIT_ERROR)
+        jobs()
+        s.settle()
+
+    below = [
+        ("duplicate block-column", code.rows[1] + [(code.rows[1][0][0], 1)], 1 << m.CERR_SLOT_DUP),
+        ("shift at or above Z", [(code.rows[1][0][0], 3)] + code.rows[1][1:], 1 << m.CERR_SHIFT),
+        ("both", [(code.rows[1][0][0], 3), (code.rows[1][0][0], 0)], 1 << m.CERR_SLOT_DUP | 1 << m.CERR_SHIFT),
+    ]
+    for label, row, expected in below:
+        s.note(f"block-row 1 (below MB): {label}, refused")
+        s.program_slots([code.rows[0], row, [(col, 0), (col, 1)]])
+        s.commit()
+        assert s.block.commit_error == expected
+        s.read(m.REG_COMMIT_ERROR)
+        s.read(m.REG_IRQ_STATUS, 0x3)
+        s.write(m.REG_IRQ_STATUS, 0x3)
+    s.program_slots(code.rows + [[]])
+    jobs()
+
+    s.note("MB 1: block-rows 1 and 2 hold duplicates and large shifts")
+    one = codes.QcCode("mb1", code.z, code.nb, [code.rows[0]])
+    one.kinds = code.kinds
+    one.logicals = code.logicals
+    s.write(m.REG_GEOMETRY, geometry & ~0xF & ~(0xFF << 16) | 1 | 1 << 16 | 1 << 20)
+    s.program_slots([code.rows[0], [(unused, 3), (unused, 2)], [(col, 3), (col, 1), (unused, 0)]])
+    s.commit()
+    assert s.block.commit_error == 0
+    s.read(m.REG_COMMIT_ERROR)
+    for _ in range(3):
+        s.job(one, (rng.random((1, code.z)) < 0.4).astype(np.uint8), int(rng.integers(1 << 16)))
+    s.snapshot()
+    return s
+
+
+def test_sliding_wrap(rng):
+    s, code, priors = sliding_small_session("sliding_wrap", rng)
+    first = True
+    for commit_rounds, k in ((1, 14), (2, 7)):
+        s.note(f"C {commit_rounds}, {code.rounds + k * commit_rounds} rounds: indices 0, 1 .. 7, 1 .. 7, 1 ..")
+        s.program(code, priors, cap=4, threshold=2, sliding=sliding_words(code, commit_rounds))
+        if first:
+            s.enable()
+            first = False
+        for _ in range(2):
+            s.job(code, small_attempt(code, commit_rounds, k, rng), int(rng.integers(1 << 16)))
+        s.snapshot_windows()
+
+    s.note("round 8 with index 0 and the same tag: rule b, the rest is discarded")
+    detectors = small_attempt(code, 1, 14, rng)
+    raw = m.raw_beats(detectors, code.bpr)
+    tag = s.next_tag()
+    for n in range(len(raw)):
+        index = 0 if n == 8 else m.round_index(n)
+        s.beat(m.pack_lanes(raw[n]), tag, index, n == len(raw) - 1, 0x2222 if n == len(raw) - 1 else 0)
+    s.job(code, small_attempt(code, 1, 2, rng), 0x1111)
+
+    s.note("round 15 with index 7, as counting modulo 8 would give: rule b")
+    tag = s.next_tag()
+    for n in range(len(raw)):
+        index = 7 if n == 15 else m.round_index(n)
+        s.beat(m.pack_lanes(raw[n]), tag, index, n == len(raw) - 1, 0x3333 if n == len(raw) - 1 else 0)
+    s.job(code, small_attempt(code, 1, 1, rng), 0x4444)
+
+    s.note("round 8 with index 0 and a new tag: rule a, the beat starts the next attempt")
+    tag = s.next_tag()
+    for n in range(8):
+        s.beat(m.pack_lanes(raw[n]), tag, m.round_index(n), False)
+    s.job(code, small_attempt(code, 1, 3, rng), 0x5555)
+    s.snapshot_windows()
+    s.read_irq()
+    return s
+
+
+def test_sliding_timing(rng):
+    """Full-size attempts for the timing tests: BPR 1, W 8, C 6, cap 32, and no window of
+    any attempt converges, so each one takes its whole window time."""
+    s = start("sliding_timing")
+    code = codes.random_code("timing_r8", 8, 24, 64, 12, seed=61, rounds=8)
+    code.check_limits()
+    commit_rounds = 6
+    mask = codes.required_mask(code, commit_rounds)
+    priors = rng.integers(8, 17, size=(code.nb, code.z))
+    s.note(f"C {commit_rounds}, commit mask {mask:06x}, T(b) {window_time(code, 32)} cycles")
+    s.program(code, priors, cap=32, threshold=8, sliding=(1, commit_rounds, mask))
+    s.enable()
+    for k in (0, 1, 2, 3):
+        rows = code.mb + k * commit_rounds
+        detectors = (rng.random((40, rows, code.z)) < 0.25).astype(np.uint8)
+        result = decode_attempts(code, priors, detectors, commit_rounds, mask)
+        stuck = np.all([~w.converged for w in result.windows], axis=0)
+        found = np.flatnonzero(stuck)
+        assert len(found) >= 2, f"k {k}: too few attempts that never converge"
+        s.note(f"k {k}: {k + 1} windows, none converges")
+        for index in found[:2]:
+            s.job(code, detectors[index], int(rng.integers(1 << 16)))
+    s.drain()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -741,6 +1251,14 @@ TESTS = {
     "full_size": test_full_size,
     "cap_sweep": test_cap_sweep,
     "timing_jobs": test_timing_jobs,
+    "sliding_basic": test_sliding_basic,
+    "sliding_w1": test_sliding_w1,
+    "sliding_zero": test_sliding_zero,
+    "sliding_errors": test_sliding_errors,
+    "sliding_commit": test_sliding_commit,
+    "commit_rows": test_commit_rows,
+    "sliding_wrap": test_sliding_wrap,
+    "sliding_timing": test_sliding_timing,
 }
 
 
