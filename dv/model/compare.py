@@ -31,6 +31,11 @@ PLAN = [
 ]
 EXTRA = [("bb90_r2", (0.01, 0.02, 0.03), 8)]
 
+# sliding-window mode: code, physical error rates, threshold, C, k (attempts of W + k C rounds)
+SLIDING_PLAN = [("toric4x6_r4", (0.015, 0.02, 0.025), 8, 2, 3)]
+# reported only: attempts of four rounds in windows of W = 2 or 3, against the four rounds as one window
+ONE_WINDOW_PLAN = [("toric4x6_r2", 1, 2, "toric4x6_r4"), ("toric4x6_r3", 1, 1, "toric4x6_r4")]
+
 
 def priors(code, p, p_meas, prior_max, fixed):
     """Prior table in units, the largest prior being prior_max; the fixed table rounds."""
@@ -62,14 +67,64 @@ def run(code, p, frames, seed, prior_max=14, norm=12, depth=decoder.PIPE_DEPTH, 
     return out
 
 
+def run_sliding(code, p, frames, seed, commit_rounds, k, threshold, one_window=None, cap=32):
+    """Attempts of k + 1 windows, fixed and float with the same schedule, and the fixed decoder on the
+    whole attempt as one window when one_window is given."""
+    rng = np.random.default_rng(seed)
+    p_meas = p * MEASUREMENT_RATIO
+    whole = codes.attempt_code(code, commit_rounds, k + 1)
+    errors = codes.sample_errors(whole, p, p_meas, frames, rng)
+    syndromes = whole.syndrome(errors).reshape(frames, whole.mb, whole.z)
+    actual = whole.logical_flips(errors) @ (1 << np.arange(len(whole.logicals)))
+    mask = codes.commit_mask(code, commit_rounds)
+    out = {}
+    for fixed in (True, False) if one_window is None else (True,):
+        table = priors(code, p, p_meas, PRIOR_MAX, fixed)
+        result = decoder.decode_attempt(code.rows, code.nb, code.z, table, syndromes, code.logicals, NORM, cap,
+                                        code.bpr, commit_rounds, mask, fixed=fixed)
+        out[fixed] = outcome(result, actual, threshold)
+    if one_window is not None:
+        assert (one_window.mb, one_window.nb) == (whole.mb, whole.nb)
+        table = priors(one_window, p, p_meas, PRIOR_MAX, True)
+        result = decoder.decode(one_window.rows, one_window.nb, one_window.z, table, syndromes, one_window.logicals,
+                                NORM, cap)
+        out["one"] = outcome(result, actual, threshold)
+        out["agree"] = float(np.mean(out[True].pop("decision") == out["one"]["decision"]))
+    for entry in out.values():
+        if isinstance(entry, dict):
+            entry.pop("decision", None)
+    return out
+
+
+def outcome(result, actual, threshold):
+    accepted = result.converged & (result.confidence >= threshold)
+    failed = accepted & (result.correction != actual)
+    return {
+        "accepted": int(accepted.sum()),
+        "failed": int(failed.sum()),
+        "converged": int(result.converged.sum()),
+        "decision": np.where(accepted, result.correction, -1),
+    }
+
+
 _CODES = {}
+
+
+def load_codes():
+    if not _CODES:
+        _CODES.update(codes.test_codes())
+        for rounds in (2, 3, 4):
+            _CODES[f"toric4x6_r{rounds}"] = codes.toric_window(rounds, 4, 6)
 
 
 def point(task):
     """One comparison point, run in a worker process."""
+    load_codes()
+    if task[0] == "sliding":
+        _, name, p, frames, seed, commit_rounds, k, threshold, one_window = task
+        other = _CODES[one_window] if one_window else None
+        return run_sliding(_CODES[name], p, frames, seed, commit_rounds, k, threshold, other)
     name, p, frames, seed, prior_max, norm, depth, threshold, models = task
-    if not _CODES:
-        _CODES.update(codes.test_codes())
     return run(_CODES[name], p, frames, seed, prior_max, norm, depth, threshold=threshold, models=models)
 
 
@@ -100,7 +155,9 @@ def main():
     parser.add_argument("--out", help="write the RST tables here")
     parser.add_argument("--extra", action="store_true", help="also report the two-round window code")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
+    parser.add_argument("--modes", default="window,sliding", help="window, sliding or both, comma-separated")
     args = parser.parse_args()
+    modes = set(args.modes.split(","))
     frames = 2000 if args.quick else args.frames
     sweep_frames = 500 if args.quick else 5000
     began = time.time()
@@ -123,9 +180,28 @@ def main():
         for name, rate_list, threshold in PLAN
         for index, p in enumerate(rate_list)
     ]
-    tasks = main_tasks + sweep_tasks + depth_tasks
+    sliding_tasks = [
+        ("sliding", name, p, frames, (args.seed, 200 + index), commit_rounds, k, threshold, None)
+        for name, rate_list, threshold, commit_rounds, k in SLIDING_PLAN
+        for index, p in enumerate(rate_list)
+    ]
+    one_window_tasks = [
+        ("sliding", name, p, frames, (args.seed, 300 + index), commit_rounds, k, threshold, whole)
+        for name, commit_rounds, k, whole in ONE_WINDOW_PLAN
+        for index, p in enumerate(SLIDING_PLAN[0][1])
+        for threshold in [SLIDING_PLAN[0][2]]
+    ]
+    if "window" not in modes:
+        main_tasks, sweep_tasks, depth_tasks = [], [], []
+    if "sliding" not in modes:
+        sliding_tasks, one_window_tasks = [], []
+    tasks = sliding_tasks + one_window_tasks + main_tasks + sweep_tasks + depth_tasks
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(point, tasks, chunksize=1)
+    sliding_out = results[: len(sliding_tasks)]
+    results = results[len(sliding_tasks) :]
+    one_window_out = results[: len(one_window_tasks)]
+    results = results[len(one_window_tasks) :]
     main_out = results[: len(main_tasks)]
     sweep_out = results[len(main_tasks) : len(main_tasks) + len(sweep_tasks)]
     depth_out = results[len(main_tasks) + len(sweep_tasks) :]
@@ -147,12 +223,49 @@ def main():
              f"{fixed_lfr:.2e} ({out[True]['failed']})", f"{float_lfr:.2e} ({out[False]['failed']})", f"{d_lfr:+.1%}",
              "yes" if gated else "no")
         )
-    text += ["Fixed point against floating point", "-" * 34, "",
-             f"{frames} patterns per rate, measurement errors at half the data rate, largest prior {PRIOR_MAX} units, "
-             f"normalization {NORM}/16, D = 4, cap 32. Failure is the rate among accepted frames, with the count in "
-             "parentheses.", ""]
-    text += table(("code", "p", "threshold", "accepted fixed", "accepted float", "difference",
-                   "failure fixed", "failure float", "difference", "gated"), rows)
+    if main_tasks:
+        text += ["Fixed point against floating point", "-" * 34, "",
+                 f"{frames} patterns per rate, measurement errors at half the data rate, largest prior {PRIOR_MAX} "
+                 f"units, normalization {NORM}/16, D = 4, cap 32. Failure is the rate among accepted frames, with the "
+                 "count in parentheses.", ""]
+        text += table(("code", "p", "threshold", "accepted fixed", "accepted float", "difference",
+                       "failure fixed", "failure float", "difference", "gated"), rows)
+
+    # sliding-window mode, gated
+    rows = []
+    for task, out in zip(sliding_tasks, sliding_out):
+        _, name, p, _, _, commit_rounds, k, threshold, _ = task
+        fixed_accept, fixed_lfr = rates(out[True])
+        float_accept, float_lfr = rates(out[False])
+        d_accept = relative(fixed_accept, float_accept)
+        d_lfr = relative(fixed_lfr, float_lfr)
+        for label, value in (("acceptance", d_accept), ("logical failure", d_lfr)):
+            if abs(value) > TOLERANCE:
+                misses.append(f"{name} sliding p={p}: {label} differs by {value:+.1%}")
+        rows.append((name, commit_rounds, k + 1, p, threshold, fixed_accept, float_accept, f"{d_accept:+.1%}",
+                     f"{fixed_lfr:.2e} ({out[True]['failed']})", f"{float_lfr:.2e} ({out[False]['failed']})",
+                     f"{d_lfr:+.1%}"))
+    if sliding_tasks:
+        text += ["Sliding-window mode, fixed point against floating point", "-" * 55, "",
+                 f"{frames} attempts per rate, each decoded as a chain of windows with the same schedule in both "
+                 "formats, measurement errors at half the data rate. Gated like the window mode.", ""]
+        text += table(("code", "C", "windows", "p", "threshold", "accepted fixed", "accepted float", "difference",
+                       "failure fixed", "failure float", "difference"), rows)
+
+    # sliding windows against one window, reported
+    rows = []
+    for task, out in zip(one_window_tasks, one_window_out):
+        _, name, p, _, _, commit_rounds, k, threshold, whole = task
+        slide_accept, slide_lfr = rates(out[True])
+        one_accept, one_lfr = rates(out["one"])
+        rows.append((name, commit_rounds, k + 1, whole, p, f"{out['agree']:.1%}", slide_accept, one_accept,
+                     f"{slide_lfr:.2e} ({out[True]['failed']})", f"{one_lfr:.2e} ({out['one']['failed']})"))
+    if one_window_tasks:
+        text += ["Sliding windows against one window", "-" * 34, "",
+                 f"Fixed point, {frames} attempts of four rounds per rate. Agreement counts the attempts with the same "
+                 "accept decision and, when accepted, the same correction. Reported, not gated.", ""]
+        text += table(("windows of", "C", "windows", "one window", "p", "agreement", "accepted sliding",
+                       "accepted one window", "failure sliding", "failure one window"), rows)
 
     # prior scale and normalization sweep
     rows = []
@@ -161,10 +274,11 @@ def main():
         ga, gl = rates(out[False])
         rows.append((task[0], task[1], task[4], task[5], task[7], f"{relative(fa, ga):+.1%}", f"{relative(fl, gl):+.1%}",
                      out[True]["converged"], out[False]["converged"]))
-    text += ["Prior scale and normalization", "-" * 29, "",
-             f"{sweep_frames} patterns per point, threshold scaled with the prior. Reported, not gated.", ""]
-    text += table(("code", "p", "largest prior", "norm", "threshold", "acceptance", "logical failure",
-                   "converged fixed", "converged float"), rows)
+    if sweep_tasks:
+        text += ["Prior scale and normalization", "-" * 29, "",
+                 f"{sweep_frames} patterns per point, threshold scaled with the prior. Reported, not gated.", ""]
+        text += table(("code", "p", "largest prior", "norm", "threshold", "acceptance", "logical failure",
+                       "converged fixed", "converged float"), rows)
 
     # pipeline depth, fixed point
     rows = []
@@ -173,8 +287,10 @@ def main():
         deep, shallow = by_point[(task[0], task[1])], out[True]
         rows.append((task[0], task[1], deep["converged"], f"{deep['iterations']:.2f}",
                      shallow["converged"], f"{shallow['iterations']:.2f}"))
-    text += ["Pipeline depth", "-" * 14, "", f"Fixed point, {frames} patterns per rate.", ""]
-    text += table(("code", "p", "converged D=4", "mean iterations D=4", "converged D=1", "mean iterations D=1"), rows)
+    if depth_tasks:
+        text += ["Pipeline depth", "-" * 14, "", f"Fixed point, {frames} patterns per rate.", ""]
+        text += table(("code", "p", "converged D=4", "mean iterations D=4", "converged D=1", "mean iterations D=1"),
+                      rows)
 
     text.append(f"Run time {time.time() - began:.0f} s.")
     text.append("")

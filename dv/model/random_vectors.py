@@ -19,6 +19,8 @@ ERROR_RATES = (0.05, 0.2)
 CAP_CHOICES = (1, 2, 3, 4, 6, 8, 12, 16, 24, 31, 32)
 BIG_DEADLINE = vectors.BIG_DEADLINE
 CATEGORIES = ("iteration_zero", "converged", "converged_at_cap", "not_converged", "accepted")
+CHAIN_MAX = 6
+SLIDING_SHARE = 0.4
 
 
 @dataclass
@@ -35,6 +37,9 @@ class Draw:
     mask: int = 0
     parity: np.ndarray = None
     pending_job: tuple = None
+    sliding: int = 0
+    commit_rounds: int = 0
+    commit_mask: int = 0
 
     def geometry_word(self):
         c = self.code
@@ -43,6 +48,12 @@ class Draw:
     def decode_word(self):
         return self.norm | self.cap << 8 | self.logicals << 16
 
+    def sliding_word(self):
+        return self.sliding | self.commit_rounds << 4
+
+    def shadow(self):
+        return Shadow(self.geometry_word(), self.decode_word(), self.slot_words, self.sliding_word(), self.commit_mask)
+
     def describe(self):
         c = self.code
         weights = np.zeros(c.nb, dtype=int)
@@ -50,15 +61,29 @@ class Draw:
             for col, _ in row:
                 weights[col] += 1
         slots = [len(row) for row in c.rows]
-        return (f"MB {c.mb} NB {c.nb} Z {c.z} rounds {c.rounds} BPR {c.bpr} slots {min(slots)}-{max(slots)} "
+        text = (f"MB {c.mb} NB {c.nb} Z {c.z} rounds {c.rounds} BPR {c.bpr} slots {min(slots)}-{max(slots)} "
                 f"column weight {weights.max()} norm {self.norm} cap {self.cap} logicals {self.logicals} "
                 f"priors {self.prior_mode} threshold {self.threshold} mask {self.mask:04x}")
+        if self.sliding:
+            text += f" sliding C {self.commit_rounds} commit mask {self.commit_mask:06x}"
+        return text
+
+
+@dataclass
+class Shadow:
+    geometry: int
+    decode: int
+    slot_words: list
+    sliding: int = 0
+    commit_mask: int = 0
 
 
 # commit rules, written from the register description rather than taken from the model
 
 
-def rule_errors(geometry, decode, slot_words, build=m.FULL):
+def rule_errors(shadow, build=m.FULL):
+    """COMMIT_ERROR of a shadow bank, and the bits that the rule table leaves open for it."""
+    geometry, decode, slot_words = shadow.geometry, shadow.decode, shadow.slot_words
     mb, nb, z = geometry & 0xF, (geometry >> 4) & 0x1F, (geometry >> 9) & 0x7F
     rounds, bpr = (geometry >> 16) & 0xF, (geometry >> 20) & 0xF
     norm, cap, logicals = decode & 0x1F, (decode >> 8) & 0x3F, (decode >> 16) & 0x1F
@@ -88,14 +113,33 @@ def rule_errors(geometry, decode, slot_words, build=m.FULL):
         error |= 1 << 6
     if not (1 <= norm <= 16 and logicals <= 16):
         error |= 1 << 7
-    return error
+
+    # Rule 8. Whether a committed block-row's slot that names a block-column at or above NB
+    # also fails it is left open, because mask bits there are ignored, so that bit is not compared.
+    open_bits = 0
+    if shadow.sliding & 1:
+        commit_rounds = (shadow.sliding >> 4) & 0xF
+        named = set()
+        for row in range(min(commit_rounds * bpr, build.mb_max)):
+            for word in slot_words[row][: build.slots] if row < len(slot_words) else []:
+                if (word >> 16) & 1:
+                    named.add((word >> 8) & 0x1F)
+        unmasked = {col for col in named if col < nb and not (shadow.commit_mask >> col) & 1}
+        legal = rounds >= 2 and 1 <= commit_rounds < rounds
+        if not legal or unmasked:
+            error |= 1 << 8
+        elif any(col >= nb for col in named):
+            open_bits |= 1 << 8
+    return error, open_bits
 
 
-def model_errors(geometry, decode, slot_words):
+def model_errors(shadow):
     block = m.Block(m.FULL)
-    block.write_config(m.REG_GEOMETRY, geometry)
-    block.write_config(m.REG_DECODE, decode)
-    for row, words in enumerate(slot_words):
+    block.write_config(m.REG_GEOMETRY, shadow.geometry)
+    block.write_config(m.REG_DECODE, shadow.decode)
+    block.write_config(m.REG_SLIDING, shadow.sliding)
+    block.write_config(m.REG_COMMIT_MASK, shadow.commit_mask)
+    for row, words in enumerate(shadow.slot_words):
         for slot, word in enumerate(words):
             block.write_config(m.REG_SLOT_BASE + (16 * row + slot) * 4, word)
     return block.shadow.validate()
@@ -187,19 +231,37 @@ def draw_priors(rng, nb, z):
         priors = rng.integers(0, 9, size=(nb, z))
     priors = np.clip(priors, -128, 127)
     if rng.random() < 0.3:
-        priors.flat[int(rng.integers(priors.size))] = int(rng.choice([-128, 127]))
+        priors.flat[int(rng.integers(priors.size))] = 127
     return priors.astype(np.int64), mode
 
 
-def draw_code(rng, index):
-    mb = int(rng.integers(1, 9))
+def place_lowest_prior(rng, priors, rows):
+    """A prior of -128 in a lane below Z of a block-column that a slot names, so that the
+    decoder loads it and clamps it to -127."""
+    named = sorted({col for slots in rows for col, _ in slots})
+    priors[int(rng.choice(named)), int(rng.integers(priors.shape[1]))] = -128
+
+
+def draw_sliding(rng, draw):
+    """Sliding enable, C and a commit mask that rule 8 takes: every block-column of a committed
+    block-row, and in half the draws random other bits, some at or above NB."""
+    code = draw.code
+    draw.sliding = 1
+    draw.commit_rounds = int(rng.integers(1, code.rounds))
+    draw.commit_mask = codes.required_mask(code, draw.commit_rounds)
+    if rng.random() < 0.5:
+        draw.commit_mask |= int(rng.integers(1 << m.FULL.nb_max))
+
+
+def draw_code(rng, index, sliding=False):
+    mb = int(rng.integers(2 if sliding else 1, 9))
     z = draw_z(rng)
     nb = int(rng.integers(1, 25))
     if rng.random() < 0.2:
         nb = 24
     # a column weight of six bounds MB / NB
     nb = max(nb, -(-mb // codes.COL_WEIGHT_LIMIT))
-    rounds = int(rng.choice(divisors(mb)))
+    rounds = int(rng.choice(divisors(mb)[1:] if sliding else divisors(mb)))
     rows = draw_rows(rng, mb, nb, z)
     slot_words = draw_slot_words(rng, rows, nb, z)
     code = codes.QcCode(f"random{index}", z, nb, ordered_rows(slot_words), rounds=rounds)
@@ -209,6 +271,9 @@ def draw_code(rng, index):
     code.logicals = (rng.random((logicals, nb, z)) < density).astype(np.uint8)
     code.check_limits()
     priors, mode = draw_priors(rng, nb, z)
+    if rng.random() < 0.3:
+        place_lowest_prior(rng, priors, code.rows)
+        mode += " with -128"
     norm = int(rng.integers(1, 17)) if rng.random() < 0.4 else int(rng.choice([10, 12, 13, 14, 16]))
     cap = int(rng.choice(CAP_CHOICES)) if rng.random() < 0.6 else int(rng.integers(1, 33))
     outcome_map = [int(rng.integers(1 << 16)) for _ in range(m.OUTCOME_W)]
@@ -216,9 +281,11 @@ def draw_code(rng, index):
         outcome_map = [1 << i for i in range(m.OUTCOME_W)]
     draw = Draw(code, slot_words, priors, mode, norm, cap, logicals, outcome_map)
     draw.parity = code.parity()
-    error = rule_errors(draw.geometry_word(), draw.decode_word(), slot_words)
+    if sliding:
+        draw_sliding(rng, draw)
+    error, _ = rule_errors(draw.shadow())
     assert error == 0, f"drawn code breaks commit rules {error:#x}: {draw.describe()}"
-    assert model_errors(draw.geometry_word(), draw.decode_word(), slot_words) == 0
+    assert model_errors(draw.shadow()) == 0
     return draw
 
 
@@ -226,7 +293,7 @@ def draw_code(rng, index):
 
 
 def broken_draws(rng, draw):
-    """(label, geometry, decode, slot rows, expected COMMIT_ERROR) that differ from a legal draw in one rule."""
+    """(label, shadow, expected COMMIT_ERROR, bits left open) that differ from a legal draw in one rule."""
     c = draw.code
     geometry, decode = draw.geometry_word(), draw.decode_word()
     words = [list(row) for row in draw.slot_words]
@@ -237,22 +304,25 @@ def broken_draws(rng, draw):
     def dec(norm=draw.norm, cap=draw.cap, logicals=draw.logicals):
         return norm | cap << 8 | logicals << 16
 
+    def shadow(geometry=geometry, decode=decode, rows=words, sliding=draw.sliding_word(), mask=draw.commit_mask):
+        return Shadow(geometry, decode, rows, sliding, mask)
+
     def first_valid(row):
         return next(i for i, w in enumerate(words[row]) if (w >> 16) & 1)
 
     cases = []
-    cases.append(("z one", geo(z=1), decode, words))
-    cases.append(("z 65", geo(z=65), decode, words))
-    cases.append(("nb zero", geo(nb=0), decode, words))
-    cases.append(("nb 25", geo(nb=25), decode, words))
+    cases.append(("z one", shadow(geometry=geo(z=1))))
+    cases.append(("z 65", shadow(geometry=geo(z=65))))
+    cases.append(("nb zero", shadow(geometry=geo(nb=0))))
+    cases.append(("nb 25", shadow(geometry=geo(nb=25))))
     if c.mb > 1:
-        cases.append(("rounds times bpr", geo(rounds=c.mb, bpr=c.mb), decode, words))
-    cases.append(("bpr zero", geo(rounds=c.mb, bpr=0), decode, words))
-    cases.append(("cap zero", geometry, dec(cap=0), words))
-    cases.append(("cap 33", geometry, dec(cap=33), words))
-    cases.append(("norm zero", geometry, dec(norm=0), words))
-    cases.append(("norm 17", geometry, dec(norm=17), words))
-    cases.append(("logicals 17", geometry, dec(logicals=17), words))
+        cases.append(("rounds times bpr", shadow(geometry=geo(rounds=c.mb, bpr=c.mb))))
+    cases.append(("bpr zero", shadow(geometry=geo(rounds=c.mb, bpr=0))))
+    cases.append(("cap zero", shadow(decode=dec(cap=0))))
+    cases.append(("cap 33", shadow(decode=dec(cap=33))))
+    cases.append(("norm zero", shadow(decode=dec(norm=0))))
+    cases.append(("norm 17", shadow(decode=dec(norm=17))))
+    cases.append(("logicals 17", shadow(decode=dec(logicals=17))))
 
     row = int(rng.integers(c.mb))
     slot = first_valid(row)
@@ -260,16 +330,16 @@ def broken_draws(rng, draw):
     if c.nb < 24:
         bad = [list(r) for r in words]
         bad[row][slot] = shift | int(rng.integers(c.nb, 32)) << 8 | 1 << 16
-        cases.append(("slot column at or above NB", geometry, decode, bad))
+        cases.append(("slot column at or above NB", shadow(rows=bad)))
     if c.z < 64:
         bad = [list(r) for r in words]
         bad[row][slot] = int(rng.integers(c.z, 64)) | col << 8 | 1 << 16
-        cases.append(("shift at or above Z", geometry, decode, bad))
+        cases.append(("shift at or above Z", shadow(rows=bad)))
     others = [i for i, w in enumerate(words[row]) if not (w >> 16) & 1]
     if others:
         bad = [list(r) for r in words]
         bad[row][others[0]] = int(rng.integers(c.z)) | col << 8 | 1 << 16
-        cases.append(("duplicate block-column", geometry, decode, bad))
+        cases.append(("duplicate block-column", shadow(rows=bad)))
     named = [r for r in range(c.mb) if any((w >> 16) & 1 and (w >> 8) & 0x1F == col for w in words[r])]
     open_rows = [r for r in range(c.mb) if r not in named and any(not (w >> 16) & 1 for w in words[r])]
     if len(named) + len(open_rows) > codes.COL_WEIGHT_LIMIT:
@@ -277,16 +347,29 @@ def broken_draws(rng, draw):
         for r in open_rows[: codes.COL_WEIGHT_LIMIT + 1 - len(named)]:
             free = next(i for i, w in enumerate(bad[r]) if not (w >> 16) & 1)
             bad[r][free] = col << 8 | 1 << 16
-        cases.append(("column weight seven", geometry, decode, bad))
+        cases.append(("column weight seven", shadow(rows=bad)))
+
+    # rule 8
+    if draw.sliding:
+        word = draw.sliding_word() & ~0xF0
+        cases.append(("sliding C 0", shadow(sliding=word)))
+        cases.append(("sliding C equal to W", shadow(sliding=word | c.rounds << 4)))
+        cases.append(("sliding C above W", shadow(sliding=word | int(rng.integers(c.rounds + 1, 16)) << 4)))
+        cases.append(("sliding one round", shadow(geometry=geo(rounds=1, bpr=c.mb))))
+        required = codes.required_mask(c, draw.commit_rounds)
+        missing = int(rng.choice([b for b in range(c.nb) if (required >> b) & 1]))
+        cases.append(("sliding committed column missing", shadow(mask=draw.commit_mask & ~(1 << missing))))
+    elif c.mb > 1:
+        cases.append(("sliding enable with C 0", shadow(sliding=1, mask=int(rng.integers(1 << 24)))))
 
     out = []
-    for label, g, d, rows in cases:
-        expected = rule_errors(g, d, rows)
-        got = model_errors(g, d, rows)
-        assert got == expected, f"{label}: model gives {got:#x}, rules give {expected:#x}"
+    for label, case in cases:
+        expected, open_bits = rule_errors(case)
+        got = model_errors(case)
+        assert got & ~open_bits == expected, f"{label}: model gives {got:#x}, rules give {expected:#x}"
         if expected == 0:
             continue
-        out.append((label, g, d, rows, expected))
+        out.append((label, case, expected, open_bits))
     return out
 
 
@@ -298,8 +381,9 @@ class RandomSession(vectors.Session):
         super().__init__(name, m.FULL)
         self.rng = rng
         self.counts = dict.fromkeys(CATEGORIES, 0)
-        self.events = {"codes": 0, "mid_job_commits": 0, "commits_with_jobs_queued": 0, "refused_commits": 0,
-                       "snapshots": 0, "reads_in_traffic": 0, "tag_gaps": 0}
+        self.events = {"codes": 0, "sliding_codes": 0, "attempts": 0, "middle_windows": 0, "mid_job_commits": 0,
+                       "commits_with_jobs_queued": 0, "refused_commits": 0, "snapshots": 0, "reads_in_traffic": 0,
+                       "tag_gaps": 0, "jobs_with_prior_-128": 0}
         self.decided = 0
         self.draw = None
 
@@ -322,6 +406,7 @@ class RandomSession(vectors.Session):
         self.write(m.REG_DECODE, draw.decode_word())
         self.write(m.REG_THRESHOLD, draw.threshold | draw.mask << 16)
         self.write(m.REG_DEADLINE, BIG_DEADLINE)
+        self.program_sliding(draw.sliding, draw.commit_rounds, draw.commit_mask)
         for i, row in enumerate(draw.outcome_map):
             if self.block.shadow.outcome_map[i] != row:
                 self.write(m.REG_OUTCOME_MAP + 4 * i, row)
@@ -343,30 +428,59 @@ class RandomSession(vectors.Session):
 
     def refused_commit(self, draw):
         cases = broken_draws(self.rng, draw)
-        label, geometry, decode, rows, expected = cases[int(self.rng.integers(len(cases)))]
+        label, shadow, expected, open_bits = cases[int(self.rng.integers(len(cases)))]
         self.note(f"refused commit: {label}")
-        self.write(m.REG_GEOMETRY, geometry)
-        self.write(m.REG_DECODE, decode)
-        self.write_slots(rows)
+        self.write(m.REG_GEOMETRY, shadow.geometry)
+        self.write(m.REG_DECODE, shadow.decode)
+        self.program_sliding(shadow.sliding & 1, shadow.sliding >> 4, shadow.commit_mask)
+        self.write_slots(shadow.slot_words)
         self.commit()
-        assert self.block.commit_error == expected
-        self.read(m.REG_COMMIT_ERROR)
+        assert self.block.commit_error & ~open_bits == expected
+        self.read(m.REG_COMMIT_ERROR, 0xFFFFFFFF & ~open_bits)
         self.read(m.REG_IRQ_STATUS, 0x3)
         self.write(m.REG_IRQ_STATUS, 0x2)
         self.events["refused_commits"] += 1
 
     # jobs
 
-    def plan_jobs(self, draw, count):
-        """Detectors drawn from several error rates, decoded once to place the threshold."""
-        code = draw.code
-        rates = np.array(self.rng.choice(ERROR_COUNTS, size=count)) / code.n
+    def error_rates(self, count, columns):
+        rates = np.array(self.rng.choice(ERROR_COUNTS, size=count)) / columns
         high = self.rng.random(count) < 0.1
         rates[high] = self.rng.choice(ERROR_RATES, size=int(high.sum()))
+        return rates
+
+    def window_syndromes(self, draw, rates):
+        code = draw.code
+        count = len(rates)
         errors = (self.rng.random((count, code.n)) < rates[:, None]).astype(np.int64)
-        detectors = ((errors @ draw.parity.T.astype(np.int64)) & 1).reshape(count, code.mb, code.z).astype(np.uint8)
+        return ((errors @ draw.parity.T.astype(np.int64)) & 1).reshape(count, code.mb, code.z).astype(np.uint8)
+
+    def plan_jobs(self, draw, count):
+        """Detectors drawn from several error rates, decoded once to place the threshold. An attempt of
+        k + 1 windows takes the new rounds of each later window from a window syndrome of its own, all
+        at the attempt's error rate."""
+        code = draw.code
         supports = code.logicals[: draw.logicals]
-        result = m.decoder.decode(code.rows, code.nb, code.z, draw.priors, detectors, supports, draw.norm, draw.cap)
+        rates = self.error_rates(count, code.n)
+        if not draw.sliding:
+            detectors = self.window_syndromes(draw, rates)
+            result = m.decoder.decode(code.rows, code.nb, code.z, draw.priors, detectors, supports, draw.norm, draw.cap)
+        else:
+            step = draw.commit_rounds * code.bpr
+            chains = self.rng.integers(0, CHAIN_MAX + 1, size=count)
+            detectors = []
+            for k, rate in zip(chains, rates):
+                windows = self.window_syndromes(draw, np.full(k + 1, rate))
+                detectors.append(np.concatenate([windows[0]] + [w[code.mb - step :] for w in windows[1:]]))
+            result = m.decoder.AttemptResult(np.zeros(count, bool), np.zeros(count, int), np.zeros(count, int),
+                                             np.zeros(count, np.int64), [])
+            for k in np.unique(chains):
+                chosen = np.flatnonzero(chains == k)
+                part = m.decoder.decode_attempt(code.rows, code.nb, code.z, draw.priors, [detectors[i] for i in chosen],
+                                                supports, draw.norm, draw.cap, code.bpr, draw.commit_rounds,
+                                                draw.commit_mask)
+                for name in ("converged", "iterations", "confidence", "correction"):
+                    getattr(result, name)[chosen] = getattr(part, name)
         seen = result.confidence[result.converged]
         pick = self.rng.random()
         if len(seen) and pick < 0.7:
@@ -405,19 +519,26 @@ class RandomSession(vectors.Session):
         self.decided += 1
 
     def send(self, detectors, outcome, first=0, count=None, tag=None):
-        """Beats first .. first + count - 1 of one job."""
-        code = self.draw.code
+        """Beats first .. first + count - 1 of one job or attempt."""
+        draw = self.draw
+        code = draw.code
         tag = self.tag if tag is None else tag
         raw = m.raw_beats(detectors, code.bpr)
-        last_beat = code.mb if count is None else first + count
+        last_beat = len(raw) if count is None else first + count
         before = len(self.block.decisions)
         for k in range(first, last_beat):
             if k == first and self.rng.random() < 0.2:
                 self.gap(int(self.rng.integers(1, 600)))
-            last = k == code.mb - 1
-            self.beat(m.pack_lanes(raw[k]), tag, (k // code.bpr) % 8, last, outcome if last else 0)
+            last = k == len(raw) - 1
+            self.beat(m.pack_lanes(raw[k]), tag, m.round_index(k // code.bpr), last, outcome if last else 0)
         for word in self.block.decisions[before:]:
             self.count(word, self.job_cap)
+        if last_beat == len(raw):
+            if draw.sliding:
+                self.events["attempts"] += 1
+                self.events["middle_windows"] += (len(raw) - code.mb) // (draw.commit_rounds * code.bpr)
+            if draw.priors.min() == -128:
+                self.events["jobs_with_prior_-128"] += 1
         return tag
 
     def start_job(self):
@@ -456,16 +577,16 @@ class RandomSession(vectors.Session):
             self.read(m.REG_IRQ_ENABLE)
 
     def quiet_checks(self):
-        """After a drain every counter and interrupt bit is settled."""
-        self.snapshot()
+        """After a drain every counter and interrupt bit is settled, but for the overruns."""
+        self.snapshot_windows()
         self.events["snapshots"] += 1
-        self.read(m.REG_IRQ_STATUS)
-        self.write(m.REG_IRQ_STATUS, int(self.rng.integers(32)))
-        self.read(m.REG_IRQ_STATUS)
+        self.read_irq()
+        self.write(m.REG_IRQ_STATUS, int(self.rng.integers(64)))
+        self.read_irq()
         self.read(m.REG_STATUS, 0x1F)
         if self.rng.random() < 0.3:
             self.write(m.REG_CMD, m.CMD_CLEAR)
-            self.snapshot()
+            self.snapshot_windows()
 
     # code switches
 
@@ -473,6 +594,7 @@ class RandomSession(vectors.Session):
         old = self.draw
         self.note(f"code {self.events['codes']}: {draw.describe()}")
         self.events["codes"] += 1
+        self.events["sliding_codes"] += draw.sliding
         if old is None:
             self.write_shadow(draw)
             self.commit()
@@ -496,7 +618,7 @@ class RandomSession(vectors.Session):
             self.wait_switch()
             self.read(m.REG_STATUS, 0xF)
             self.gap(int(self.rng.integers(0, 200)))
-            self.send(detectors, outcome, taken, old.code.mb - taken, tag)
+            self.send(detectors, outcome, taken, len(detectors) - taken, tag)
             self.events["mid_job_commits"] += 1
         elif old.code.mb >= 3 and style < 0.7:
             self.note("commit with jobs of the old bank queued, new jobs follow at once")
@@ -536,10 +658,11 @@ def session(seed, jobs):
     rng = np.random.default_rng([seed, 0x5EED])
     s = RandomSession(f"random_{seed}", rng)
     s.note(f"random regression, seed {seed}, {jobs} jobs")
-    s.write(m.REG_IRQ_ENABLE, int(rng.integers(32)))
+    s.write(m.REG_IRQ_ENABLE, int(rng.integers(64)))
     index = 0
     while s.decided < jobs:
-        draw = draw_code(rng, index)
+        # every session holds window-mode jobs and sliding attempts
+        draw = draw_code(rng, index, sliding=index == 1 or (index > 1 and rng.random() < SLIDING_SHARE))
         index += 1
         count = min(jobs - s.decided, int(rng.integers(4, 40)))
         s.run_code(draw, max(1, count))
@@ -560,17 +683,21 @@ def main():
     for old in args.out.glob("random_*.vec"):
         old.unlink()
     totals = dict.fromkeys(CATEGORIES, 0)
+    event_totals = {}
     for seed in [int(text) for text in args.seeds.replace(",", " ").split()]:
         began = time.time()
         s = session(seed, args.jobs)
         (args.out / f"random_{seed}.vec").write_text(s.text())
         for key in CATEGORIES:
             totals[key] += s.counts[key]
+        for key, value in s.events.items():
+            event_totals[key] = event_totals.get(key, 0) + value
         counts = ", ".join(f"{key.replace('_', ' ')} {value}" for key, value in s.counts.items())
         events = ", ".join(f"{key.replace('_', ' ')} {value}" for key, value in s.events.items())
         print(f"random_{seed}: {s.decided} decided ({counts}); {events}; {time.time() - began:.1f} s", flush=True)
     print("total: " + ", ".join(f"{key.replace('_', ' ')} {value}" for key, value in totals.items()))
     missing = [key for key in CATEGORIES if totals[key] == 0]
+    missing += [key for key in ("middle_windows", "jobs_with_prior_-128") if event_totals[key] == 0]
     if missing:
         raise SystemExit("no job of kind " + ", ".join(missing))
 

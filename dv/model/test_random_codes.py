@@ -8,15 +8,42 @@ import random_vectors as rv
 @pytest.fixture(scope="module")
 def draws():
     rng = np.random.default_rng(17)
-    return [rv.draw_code(rng, index) for index in range(150)], rng
+    return [rv.draw_code(rng, index, sliding=index % 3 == 1) for index in range(150)], rng
 
 
 def test_drawn_codes_keep_the_commit_rules(draws):
     for draw in draws[0]:
-        assert rv.rule_errors(draw.geometry_word(), draw.decode_word(), draw.slot_words) == 0
-        assert rv.model_errors(draw.geometry_word(), draw.decode_word(), draw.slot_words) == 0
+        assert rv.rule_errors(draw.shadow()) == (0, 0)
+        assert rv.model_errors(draw.shadow()) == 0
         draw.code.check_limits()
         assert all(1 <= len(row) <= codes.SLOT_LIMIT for row in draw.code.rows)
+
+
+def test_sliding_draws(draws):
+    sliding = [d for d in draws[0] if d.sliding]
+    assert len(sliding) == 50
+    for draw in sliding:
+        assert draw.code.rounds >= 2 and 1 <= draw.commit_rounds < draw.code.rounds
+        required = codes.required_mask(draw.code, draw.commit_rounds)
+        assert draw.commit_mask & required == required
+    assert {1, 2} <= {d.code.bpr for d in sliding}
+    assert any(d.commit_mask >> d.code.nb for d in sliding if d.code.nb < 24)
+    assert any(d.commit_rounds == d.code.rounds - 1 for d in sliding) and any(d.commit_rounds == 1 for d in sliding)
+
+
+def test_lowest_prior_lands_where_the_decoder_loads_it(draws):
+    placed = [d for d in draws[0] if "-128" in d.prior_mode]
+    assert len(placed) >= 20
+    for draw in placed:
+        named = {col for row in draw.code.rows for col, _ in row}
+        assert any((draw.priors[col] == -128).any() for col in named)
+
+
+def test_sessions_mix_jobs_and_attempts():
+    s = rv.session(5, 40)
+    assert s.events["sliding_codes"] >= 1 and s.events["codes"] > s.events["sliding_codes"]
+    assert s.events["attempts"] >= 1
+    assert any(line.startswith("R 0084") for line in s.lines)
 
 
 def test_draws_span_the_code_model(draws):
@@ -35,9 +62,11 @@ def test_broken_draws_are_refused(draws):
     found = set()
     seen, rng = draws
     for draw in seen[:60]:
-        for label, geometry, decode, rows, expected in rv.broken_draws(rng, draw):
+        for label, shadow, expected, open_bits in rv.broken_draws(rng, draw):
             assert expected != 0
-            assert rv.model_errors(geometry, decode, rows) == expected
+            assert rv.model_errors(shadow) & ~open_bits == expected
             found.add(label)
     assert {"z one", "nb 25", "cap 33", "norm zero", "logicals 17", "duplicate block-column",
-            "shift at or above Z", "column weight seven", "rounds times bpr"} <= found
+            "shift at or above Z", "column weight seven", "rounds times bpr", "sliding C 0", "sliding C equal to W",
+            "sliding C above W", "sliding one round", "sliding committed column missing",
+            "sliding enable with C 0"} <= found
