@@ -304,8 +304,8 @@ class Block:
         self.live_hist = [0] * HIST_BINS
         self.snap = dict.fromkeys(STAT_NAMES, 0)
         self.snap_hist = [0] * HIST_BINS
-        # Overruns depend on cycle timing and are never predicted, so a vector reads
-        # STAT_OVERRUNS with mask 0 and IRQ_STATUS without bit 5 unless it paces its windows.
+        # overruns depend on cycle timing and are never predicted, so a vector reads
+        # STAT_OVERRUNS with mask 0 and IRQ_STATUS without bit 5 unless it paces its windows
         self.live_windows = 0
         self.snap_windows = 0
         self.live_overruns = 0

@@ -114,8 +114,8 @@ def rule_errors(shadow, build=m.FULL):
     if not (1 <= norm <= 16 and logicals <= 16):
         error |= 1 << 7
 
-    # Rule 8. Whether a committed block-row's slot that names a block-column at or above NB
-    # also fails it is left open, because mask bits there are ignored, so that bit is not compared.
+    # whether a slot of a committed block-row that names a block-column at or above NB fails
+    # rule 8 is left open, because mask bits there are ignored, so that bit is not compared
     open_bits = 0
     if shadow.sliding & 1:
         commit_rounds = (shadow.sliding >> 4) & 0xF

@@ -60,7 +60,7 @@ def test_attempt_syndromes_against_galois(toric):
 
 
 def test_carry_hand_worked():
-    # W 2, BPR 1, C 1: block-row 1 is carried, block-columns 0 and 2 are committed
+    # block-row 1 is carried and block-columns 0 and 2 are committed (W 2, BPR 1, C 1)
     rows = [[(0, 1), (2, 0)], [(1, 0), (0, 3), (3, 0), (2, 0)]]
     syndrome = np.array([[[0, 0, 0, 0], [1, 0, 1, 0]]], dtype=np.uint8)
     posterior = np.full((1, 4, 4), 9)
@@ -70,12 +70,12 @@ def test_carry_hand_worked():
     posterior[0, 1, :] = -7
     posterior[0, 3, 2] = -2
     columns = np.array([True, False, True, False])
-    # lane i: syndrome XOR hard(0, (i + 3) mod 4) XOR hard(2, i); a zero posterior is positive
+    # lane i is the syndrome XOR hard(0, (i + 3) mod 4) XOR hard(2, i), and a zero posterior is positive
     assert decoder.carry(rows, 4, syndrome, posterior, 1, columns)[0].tolist() == [[0, 1, 1, 0]]
 
 
 def test_carry_two_rows_per_round():
-    # W 2, BPR 2, C 1: block-rows 2 and 3 are carried into block-rows 0 and 1
+    # block-rows 2 and 3 are carried into block-rows 0 and 1 (W 2, BPR 2, C 1)
     rows = [[(0, 0)], [(1, 0)], [(2, 1), (0, 2)], [(3, 0), (1, 1)]]
     syndrome = np.zeros((1, 4, 3), dtype=np.uint8)
     syndrome[0, 2] = [1, 1, 0]
@@ -84,7 +84,8 @@ def test_carry_two_rows_per_round():
     posterior[0, 1, 2] = -3
     posterior[0, 2, :] = -3
     columns = np.array([True, True, False, False])
-    # row 2 lane i takes hard(0, (i + 2) mod 3): lane 1; row 3 lane i takes hard(1, (i + 1) mod 3): lane 1
+    # row 2 lane i takes hard(0, (i + 2) mod 3), set for lane 1
+    # row 3 lane i takes hard(1, (i + 1) mod 3), set for lane 1
     assert decoder.carry(rows, 3, syndrome, posterior, 2, columns)[0].tolist() == [[1, 0, 0], [0, 1, 0]]
 
 

@@ -856,9 +856,9 @@ def test_sliding_w1(rng):
                         exact = np.array_equal(result.correction, flips)
                         if code.name.startswith("toric"):
                             assert exact and result.converged.all(), "toric window misses a committed measurement error"
-                        # A window that sees only the first detector of an error, at its last round, may stay
+                        # a window that sees only the first detector of an error, at its last round, may stay
                         # unconverged, so only the committing window of the lone measurement error and the
-                        # final window must converge.
+                        # final window must converge
                         if not (exact and result.windows[j].converged[0] and result.windows[-1].converged.all()):
                             continue
                         for index in range(2):
@@ -923,9 +923,9 @@ def sliding_small_session(name, rng):
     return s, code, priors
 
 
-def small_attempt(code, commit_rounds, k, rng):
-    rows = code.mb + k * commit_rounds * code.bpr
-    return (rng.random((rows, code.z)) < 0.2).astype(np.uint8)
+def small_attempt(code, commit_rounds, k, rng, p=0.05):
+    detectors, _ = attempt_errors(code, commit_rounds, k + 1, p, 1, rng)
+    return detectors[0]
 
 
 def test_sliding_errors(rng):
@@ -1174,8 +1174,8 @@ def test_sliding_wrap(rng):
         if first:
             s.enable()
             first = False
-        for _ in range(2):
-            s.job(code, small_attempt(code, commit_rounds, k, rng), int(rng.integers(1 << 16)))
+        for p in (0.01, 0.05):
+            s.job(code, small_attempt(code, commit_rounds, k, rng, p), int(rng.integers(1 << 16)))
         s.snapshot_windows()
 
     s.note("round 8 with index 0 and the same tag: rule b, the rest is discarded")
