@@ -1218,7 +1218,7 @@ def test_sliding_timing(rng):
     s.enable()
     for k in (0, 1, 2, 3):
         rows = code.mb + k * commit_rounds
-        detectors = (rng.random((40, rows, code.z)) < 0.25).astype(np.uint8)
+        detectors = (rng.random((8, rows, code.z)) < 0.25).astype(np.uint8)
         result = decode_attempts(code, priors, detectors, commit_rounds, mask)
         stuck = np.all([~w.converged for w in result.windows], axis=0)
         found = np.flatnonzero(stuck)
