@@ -8,7 +8,7 @@ import numpy as np
 
 import decoder
 
-ID_VALUE = 0x494D4201
+ID_VALUE = 0x494D4202
 OUTCOME_W = 16
 LOGICALS = 16
 HIST_BINS = 16
