@@ -1149,6 +1149,7 @@ def test_commit_rows(rng):
         s.write(m.REG_IRQ_STATUS, 0x3)
     s.program_slots(code.rows + [[]])
     jobs()
+    s.settle()
 
     s.note("MB 1: block-rows 1 and 2 hold duplicates and large shifts")
     one = codes.QcCode("mb1", code.z, code.nb, [code.rows[0]])
