@@ -3,7 +3,8 @@ Design review
 
 The plan of the block was reviewed twice by reviewers who had only the requirements and the plan, and the port change
 (the input slice in front of ingest, registered APB read data and the decoder pipeline restructure) was reviewed once
-more in the same way. Each finding below gives the failing case, its severity, the fix and the test or run that covers
+more in the same way. The sliding-window mode was reviewed twice: its plan (rows W1 to W3), and then its plan and
+interface specification before the RTL was written (rows S1 to S5). Each finding below gives the failing case, its severity, the fix and the test or run that covers
 it. Test names are those of the top-level testbench (``make test``) unless stated otherwise.
 
 .. list-table::
@@ -165,3 +166,66 @@ it. Test names are those of the top-level testbench (``make test``) unless state
        access and refuses the write there without a wait state. The Registers section now states this.
      - register file assertion on refused writes; no top-level test places the write back to back (listed in
        dv/known_issues.txt)
+   * - W1
+     - BPR 1, W = C = 2, one measurement error on lane i in round 1. Window 0 commits it, the carry is empty because no
+       block-row is retained, and window 1 sees the round-2 detector with no column that can absorb it, so a clean
+       attempt is rejected or converges on a wrong pair.
+     - high
+     - With the sliding enable set the commit check asks for W >= 2, 1 <= C < W, and every block-column with a slot
+       in a block-row below C x BPR in the commit mask (COMMIT_ERROR bit 8).
+     - ``replay_sliding_commit`` (each illegal setting refused, exact error bits), ``replay_sliding_w1`` (measurement
+       error in the last committed round of every middle window, corrected bit-exactly)
+   * - W2
+     - The window time is about 2 NB + 8 cap + 29 cycles. With BPR 2 (W 4, C at most 3) the window period is 192
+       cycles, so a cap above 14 cannot keep up, an aggregator sending at the round rate stalls and the decision
+       comes about 570 cycles after the last beat.
+     - high
+     - The specification gives the window time T(b) = J(b) + MB + D, the arrival rule of the mode, the largest cap for
+       each C at full size and the 448-cycle bound under that rule. A window that completes while the decoder is
+       still on the window before it sets a sticky overrun bit with a counter and an interrupt, and nothing is
+       dropped.
+     - ``sliding_latency``, ``sliding_period`` (full size, BPR 1, W 8, C 6, cap 32), ``sliding_overrun``
+   * - W3
+     - W 8, C 4, 16 rounds, tag 5. A reset between rounds 7 and 8, then round 8 arrives with index 0 and tag 5 and
+       starts an attempt whose round-0 detectors are round 8's raw bits, so half an attempt is decided.
+     - high
+     - Index 0 marks an attempt's first round only, and round n >= 1 carries ((n - 1) mod 7) + 1, which is n for the
+       rounds of a job.
+     - ``sliding_flush``, ``sliding_reset`` (at round 8, which carries index 1), ``replay_sliding_wrap``
+   * - S1
+     - W 8, C 6, DEADLINE 8. The decoder releases window 0's buffer X with its last carry write while its confidence
+       pass still runs. A job of the next tag takes X and is closed at once as a frame error, X expires, and the
+       decoder ends window 0 with a timeout token, so the attempt gets two decisions and X is released twice.
+     - high
+     - A middle window's buffer is released only when the window is finished (carry written and result folded), and
+       the decoder ignores the expired level of a middle window.
+     - ``sliding_expiry`` (the buffer-reuse case at deadlines 0 to 12), decoder checker (no token for a middle
+       window)
+   * - S2
+     - A middle window with a zero syndrome and non-negative priors is decided at iteration zero and has no confidence
+       pass, so a fold that waits for its confidence result never happens and the decoder hangs. Running the pass
+       instead reports the least prior instead of 127 and rejects a clean attempt.
+     - high
+     - An iteration-zero middle window runs its carry sweep over the priors and folds correction 0, confidence 127,
+       converged 1 and iteration count 0 when the carry is written.
+     - ``replay_sliding_zero``
+   * - S3
+     - At full size T(b) = 96 + 8 cap, so with C = 1 and one round every 64 cycles no cap meets the arrival rule,
+       although the commit check accepts the setting.
+     - low
+     - The specification lists the largest cap for each C and says that C = 1 always overruns at that round rate.
+     - ``sliding_overrun``
+   * - S4
+     - Two sentences changed for window mode as well: commit rules 3 and 4 now look at block-rows below MB only, and a
+       decision counts in the statistics one cycle after it leaves on m_axis.
+     - low
+     - Rules 3 and 4 already looked at block-rows below MB only in release 1.0, which the new vectors now test both
+       ways. The statistics lag is a deliberate change that registers the decision event for timing, and the
+       specification states it.
+     - ``replay_commit_rows``, ``stats_lag``, ``timing_covers``
+   * - S5
+     - The new registers answer where release 1.0 answered PSLVERR, and the ID register did not change, so software
+       cannot tell which version it drives.
+     - low
+     - The ID register reads 0x494D4202.
+     - ``replay_regs``, ``apb_errors``
