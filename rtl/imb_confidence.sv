@@ -18,6 +18,7 @@ module imb_confidence
   localparam int unsigned GROUPS = (Z_MAX + GROUP_LANES - 1) / GROUP_LANES;
   localparam int unsigned TREE_INPUTS = (LOGICALS > GROUP_LANES) ? LOGICALS : GROUP_LANES;
   localparam int unsigned MIN_TREE = 1 << $clog2((GROUPS > TREE_INPUTS) ? GROUPS : TREE_INPUTS);
+  localparam int unsigned COLS = 1 << COL_W;
 
   typedef logic [CONF_W-1:0] mag_t;
   typedef logic [Z_MAX-1:0] support_word_t;
@@ -44,12 +45,15 @@ module imb_confidence
   logic          [        COL_W-1:0]             walk_issue_col;
   logic                                          walk_issue_last;
   logic                                          walk_issue_bank;
+  logic                                          walk_issue_used;
   logic          [LOGICAL_CNT_W-1:0]             pass_logicals_q;
   support_word_t                                 pass_lane_valid_q;
+  logic          [         COLS-1:0]             pass_col_mask_q;
 
   // stage 1: posterior word aligned with the support row
   logic                                          conf_s1_valid_q;
   logic                                          conf_s1_last_q;
+  logic                                          conf_s1_used_q;
   post_word_t                                    post_word_s1_q;
   support_word_t                                 hard_s1;
   mag_t          [        Z_MAX-1:0]             mag_s1;
@@ -57,6 +61,7 @@ module imb_confidence
   // stage 2: per-group minima and parities
   logic                                          conf_s2_valid_q;
   logic                                          conf_s2_last_q;
+  logic                                          conf_s2_used_q;
   mag_t          [     LOGICALS-1:0][GROUPS-1:0] group_min_s2_q;
   logic          [     LOGICALS-1:0][GROUPS-1:0] group_parity_s2_q;
   mag_t          [     LOGICALS-1:0][GROUPS-1:0] group_min_s1;
@@ -83,11 +88,13 @@ module imb_confidence
       walk_issue_col = '0;
       walk_issue_last = (core_conf_start_i.nb <= NB_W'(1));
       walk_issue_bank = core_conf_start_i.bank;
+      walk_issue_used = core_conf_start_i.col_mask[0];
     end else begin
       walk_issue = walk_active_q;
       walk_issue_col = walk_col_q;
       walk_issue_last = walk_last;
       walk_issue_bank = walk_bank_q;
+      walk_issue_used = pass_col_mask_q[walk_col_q];
     end
   end
 
@@ -98,6 +105,7 @@ module imb_confidence
       walk_nb_q <= '0;
       walk_bank_q <= 1'b0;
       pass_logicals_q <= '0;
+      pass_col_mask_q <= '0;
     end else begin
       if (core_conf_start_i.valid) begin
         walk_active_q <= (core_conf_start_i.nb > NB_W'(1));
@@ -105,6 +113,7 @@ module imb_confidence
         walk_nb_q <= core_conf_start_i.nb;
         walk_bank_q <= core_conf_start_i.bank;
         pass_logicals_q <= core_conf_start_i.logicals;
+        pass_col_mask_q <= COLS'(core_conf_start_i.col_mask);
       end else if (walk_active_q) begin
         walk_active_q <= !walk_last;
         walk_col_q <= walk_col_q + 1'b1;
@@ -136,9 +145,11 @@ module imb_confidence
     if (!rst_ni) begin
       conf_s1_valid_q <= 1'b0;
       conf_s1_last_q  <= 1'b0;
+      conf_s1_used_q  <= 1'b0;
     end else begin
       conf_s1_valid_q <= walk_issue;
       conf_s1_last_q  <= walk_issue_last;
+      conf_s1_used_q  <= walk_issue_used;
     end
   end
 
@@ -183,9 +194,11 @@ module imb_confidence
     if (!rst_ni) begin
       conf_s2_valid_q <= 1'b0;
       conf_s2_last_q  <= 1'b0;
+      conf_s2_used_q  <= 1'b0;
     end else begin
       conf_s2_valid_q <= conf_s1_valid_q && !core_conf_start_i.valid;
       conf_s2_last_q  <= conf_s1_last_q;
+      conf_s2_used_q  <= conf_s1_used_q;
     end
   end
 
@@ -209,7 +222,7 @@ module imb_confidence
     end
   end
 
-  // accumulate over the pass
+  // accumulate over the pass, block-columns outside the column mask add nothing
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       logical_min_s3_q <= '1;
@@ -219,7 +232,7 @@ module imb_confidence
       if (core_conf_start_i.valid) begin
         logical_min_s3_q <= '1;
         logical_parity_s3_q <= '0;
-      end else if (conf_s2_valid_q) begin
+      end else if (conf_s2_valid_q && conf_s2_used_q) begin
         for (int logical = 0; logical < LOGICALS; logical++) begin
           if (column_min_s2[logical] < logical_min_s3_q[logical]) begin
             logical_min_s3_q[logical] <= column_min_s2[logical];
@@ -256,8 +269,5 @@ module imb_confidence
   end
 
   assign conf_core_result_o = result_q;
-
-  logic unused_col_mask;
-  assign unused_col_mask = ^core_conf_start_i.col_mask;
 
 endmodule

@@ -125,4 +125,92 @@ module imb_confidence_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     conf_core_result_o.valid && (conf_core_result_o.confidence == '0));
 
+  // reference pass, with the column mask of the start
+  logic       [      NB_MAX-1:0]             ref_mask_q;
+  logic       [         Z_W-1:0]             ref_z_q;
+  logic                                      ref_data_q;
+  logic                                      ref_used_q;
+  post_word_t                                ref_word_q;
+  logic       [    LOGICALS-1:0][CONF_W-1:0] ref_min_q;
+  logic       [    LOGICALS-1:0]             ref_parity_q;
+  logic       [      NB_MAX-1:0]             issue_mask;
+  logic       [      NB_MAX-1:0]             pass_columns;
+  logic       [      CONF_W-1:0]             ref_confidence;
+  logic       [CORRECTION_W-1:0]             ref_correction;
+
+  assign issue_mask = core_conf_start_i.valid ? core_conf_start_i.col_mask : ref_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_mask_q <= '0;
+      ref_z_q <= '0;
+      ref_data_q <= 1'b0;
+      ref_used_q <= 1'b0;
+      ref_word_q <= '0;
+    end else begin
+      if (core_conf_start_i.valid) begin
+        ref_mask_q <= core_conf_start_i.col_mask;
+        ref_z_q <= core_conf_start_i.z;
+      end
+      ref_data_q <= conf_store_support_req_o.valid;
+      ref_used_q <= (conf_store_support_req_o.col < COL_W'(NB_MAX))
+                    && issue_mask[conf_store_support_req_o.col];
+      ref_word_q <= core_conf_post_word_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_min_q <= '1;
+      ref_parity_q <= '0;
+    end else if (core_conf_start_i.valid) begin
+      ref_min_q <= '1;
+      ref_parity_q <= '0;
+    end else if (ref_data_q && ref_used_q) begin
+      for (int logical = 0; logical < LOGICALS; logical++) begin
+        logic [CONF_W-1:0] least;
+        logic              parity;
+        least  = ref_min_q[logical];
+        parity = ref_parity_q[logical];
+        for (int lane = 0; lane < Z_MAX; lane++) begin
+          if ((lane < int'(ref_z_q)) && store_conf_support_rdata_i[logical*Z_MAX+lane]) begin
+            logic [CONF_W-1:0] magnitude;
+            magnitude = ref_word_q[lane][POST_W-1] ? CONF_W'(-ref_word_q[lane]) : CONF_W'(ref_word_q[lane]);
+            if (magnitude < least) begin
+              least = magnitude;
+            end
+            parity = parity ^ ref_word_q[lane][POST_W-1];
+          end
+        end
+        ref_min_q[logical] <= least;
+        ref_parity_q[logical] <= parity;
+      end
+    end
+  end
+
+  always_comb begin
+    ref_confidence = CONF_W'(CONF_FULL);
+    ref_correction = '0;
+    for (int logical = 0; logical < LOGICALS; logical++) begin
+      if (logical < int'(pass_logicals_seen_q)) begin
+        ref_correction[logical] = ref_parity_q[logical];
+        if (ref_min_q[logical] < ref_confidence) begin
+          ref_confidence = ref_min_q[logical];
+        end
+      end
+    end
+    for (int col = 0; col < NB_MAX; col++) begin
+      pass_columns[col] = (col < int'(walk_nb_q));
+    end
+  end
+
+  a_result_reference :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid |-> (conf_core_result_o.confidence == ref_confidence)
+                                 && (conf_core_result_o.correction == ref_correction));
+
+  c_pass_masked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid && ((pass_columns & ~ref_mask_q) != '0));
+
 endmodule
