@@ -9,6 +9,8 @@ rtl/imb_cnp.sv
 rtl/imb_cn_array.sv
 rtl/imb_scheduler.sv
 rtl/imb_convergence.sv
+rtl/imb_core_carry.sv
+rtl/imb_core_attempt.sv
 rtl/imb_core.sv
 rtl/imb_ingest_slice.sv
 rtl/imb_ingest.sv

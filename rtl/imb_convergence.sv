@@ -11,12 +11,13 @@ module imb_convergence
     input logic core_conv_parity_s1_i,
 
     // stage 2: checks on the hard decisions as read
-    input logic                   core_conv_valid_s2_i,
-    input logic                   core_conv_parity_s2_i,
-    input logic       [SLOTS-1:0] core_conv_slot_valid_s2_i,
-    input lane_mask_t             core_conv_lane_valid_s2_i,
-    input lane_mask_t             core_conv_syndrome_s2_i,
-    input post_word_t [SLOTS-1:0] shift_conv_word_s2_i,
+    input  logic                   core_conv_valid_s2_i,
+    input  logic                   core_conv_parity_s2_i,
+    input  logic       [SLOTS-1:0] core_conv_slot_valid_s2_i,
+    input  lane_mask_t             core_conv_lane_valid_s2_i,
+    input  lane_mask_t             core_conv_syndrome_s2_i,
+    input  post_word_t [SLOTS-1:0] shift_conv_word_s2_i,
+    output lane_mask_t             conv_core_parity_s2_o,
 
     // stage 4: committed write-backs and the last layer of an iteration
     input logic              post_conv_flip_s4_i,
@@ -66,6 +67,7 @@ module imb_convergence
   end
 
   assign unsat_s2 = core_conv_valid_s2_i && |(parity_s2 & core_conv_lane_valid_s2_i);
+  assign conv_core_parity_s2_o = parity_s2;
 
   // The flip of a write-back is registered before any use, so the flip
   // detection of stage 4 ends at a flop. It reaches the accumulators one

@@ -62,6 +62,7 @@ module imb_core
   logic                                           job_expired;
   logic                                           job_active;
   logic                                           desc_accept;
+  logic                                           desc_expired;
   logic                                           job_start;
   logic                                           job_abort;
 
@@ -77,6 +78,7 @@ module imb_core
   logic                                           init_word_negative;
   logic                                           init_negative_q;
   logic                                           init_done;
+  logic                                           init_zero_window;
   logic                                           init_zero_decision;
   logic                                           fill_active_q;
   logic        [          COL_W-1:0]              fill_col_q;
@@ -89,15 +91,25 @@ module imb_core
   logic                                           core_sched_start;
   logic                                           core_sched_sweep;
   logic                                           core_sched_stop;
+  logic                                           core_sched_carry;
   logic                                           sched_core_valid_s1;
   logic        [          ROW_W-1:0]              sched_core_layer_s1;
   logic        [         ITER_W-1:0]              sched_core_iter_s1;
   logic                                           sched_core_first_s1;
   logic                                           sched_core_last_s1;
   logic                                           sched_core_sweep_s1;
+  logic                                           sched_core_carry_s1;
   row_slots_t                                     sched_core_row_s1;
 
+  // carry
+  logic        [         MB_MAX-1:0]              carry_sched_skip;
+  logic        [         MB_MAX-1:0][  SLOTS-1:0] carry_sched_valid;
+  lane_mask_t                                     conv_core_parity_s2;
+  logic                                           carry_core_release;
+  logic                                           carry_core_pending;
+
   // stage 1
+  logic                                           issue_valid_s1;
   logic        [          SLOTS-1:0][  COL_W-1:0] core_post_read_col_s1;
   logic        [          SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s1;
   lane_mask_t                                     syndrome_s1;
@@ -105,6 +117,7 @@ module imb_core
 
   // stage 2
   logic                                           valid_s2_q;
+  logic                                           carry_s2_q;
   logic        [          ROW_W-1:0]              layer_s2_q;
   logic        [         ITER_W-1:0]              iter_s2_q;
   logic                                           last_s2_q;
@@ -162,7 +175,15 @@ module imb_core
   logic        [         ITER_W-1:0]              iterations_q;
   logic                                           conf_start;
   conf_start_t                                    conf_start_q;
+  logic                                           window_zero_q;
   logic                                           finish_ready;
+  logic                                           window_end;
+
+  // attempt
+  logic                                           attempt_core_converged;
+  logic        [         ITER_W-1:0]              attempt_core_iterations;
+  logic        [         CONF_W-1:0]              attempt_core_confidence;
+  logic        [   CORRECTION_W-1:0]              attempt_core_correction;
 
   // token
   core_token_t                                    token_q;
@@ -170,19 +191,21 @@ module imb_core
   logic                                           token_handshake;
   logic                                           token_load;
   core_token_t                                    token_d;
+  logic                                           stats_window_q;
 
   // remaining time
   logic        [       CYCLES_W-1:0]              remaining_q;
   logic        [REMAINING_SUM_W-1:0]              remaining_sum;
 
-  assign job_expired = decision_core_expired_i[job_q.window];
+  // a middle window has no deadline of its own
+  assign job_expired = decision_core_expired_i[job_q.window] && !job_q.middle;
   assign job_active = (state_q == CORE_INIT) || (state_q == CORE_DECODE) || (state_q == CORE_FINISH);
   assign job_abort = job_active && job_expired;
 
   assign core_ingest_desc_ready_o = (state_q == CORE_IDLE);
   assign desc_accept = ingest_core_desc_valid_i && core_ingest_desc_ready_o;
-  assign job_start = desc_accept && !ingest_core_desc_i.frame_error
-                     && !decision_core_expired_i[ingest_core_desc_i.window];
+  assign desc_expired = decision_core_expired_i[ingest_core_desc_i.window] && !ingest_core_desc_i.middle;
+  assign job_start = desc_accept && !ingest_core_desc_i.frame_error && !desc_expired;
 
   // block-column masks of the rows, held for the job
   assign desc_cfg = store_cfg_i[ingest_core_desc_i.bank];
@@ -233,7 +256,7 @@ module imb_core
           if (job_expired) begin
             state_q <= CORE_DRAIN;
           end else if (init_done) begin
-            state_q <= init_zero_decision ? CORE_TOKEN : CORE_DECODE;
+            state_q <= init_zero_decision ? CORE_TOKEN : (init_zero_window ? CORE_FINISH : CORE_DECODE);
           end
         end
         CORE_DECODE: begin
@@ -247,7 +270,7 @@ module imb_core
           if (job_expired) begin
             state_q <= CORE_DRAIN;
           end else if (finish_ready) begin
-            state_q <= CORE_TOKEN;
+            state_q <= job_q.middle ? CORE_IDLE : CORE_TOKEN;
           end
         end
         CORE_DRAIN: begin
@@ -349,7 +372,8 @@ module imb_core
   end
 
   assign init_done = (state_q == CORE_INIT) && init_wr_valid_q && init_wr_last_q;
-  assign init_zero_decision = job_q.zero_syndrome && !init_negative_q && !init_word_negative;
+  assign init_zero_window = job_q.zero_syndrome && !init_negative_q && !init_word_negative;
+  assign init_zero_decision = init_zero_window && !job_q.middle;
 
   // Block-columns at or above NB are zeroed through the init port while the
   // iterations run. No slot of the code names them, and no write-back can meet them.
@@ -375,27 +399,57 @@ module imb_core
   assign post_init_word = init_wr_valid_q ? init_word : '0;
 
   // layer scheduler
-  assign core_sched_start = init_done && !init_zero_decision && !job_expired;
+  assign core_sched_start = init_done && !init_zero_window && !job_expired;
   assign core_sched_sweep = verdict_cap;
   assign core_sched_stop = squash_q || verdict_stop || job_abort;
 
+  // A middle window carries once its posteriors are final. After the cap the
+  // scheduler holds the carry back until its check-only sweep is issued.
+  assign core_sched_carry = job_q.middle && (verdict_stop || verdict_cap || (init_done && init_zero_window));
+
   imb_scheduler u_scheduler (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .core_sched_start_i   (core_sched_start),
-      .core_sched_sweep_i   (core_sched_sweep),
-      .core_sched_stop_i    (core_sched_stop),
-      .core_sched_mb_i      (job_cfg_q.geometry.mb),
-      .core_sched_cap_i     (job_cfg_q.iter_cap),
-      .core_sched_mask_i    (job_mask_q),
-      .core_sched_rows_i    (job_cfg_q.rows),
-      .sched_core_valid_s1_o(sched_core_valid_s1),
-      .sched_core_layer_s1_o(sched_core_layer_s1),
-      .sched_core_iter_s1_o (sched_core_iter_s1),
-      .sched_core_first_s1_o(sched_core_first_s1),
-      .sched_core_last_s1_o (sched_core_last_s1),
-      .sched_core_sweep_s1_o(sched_core_sweep_s1),
-      .sched_core_row_s1_o  (sched_core_row_s1)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .core_sched_start_i      (core_sched_start),
+      .core_sched_sweep_i      (core_sched_sweep),
+      .core_sched_stop_i       (core_sched_stop),
+      .core_sched_carry_i      (core_sched_carry),
+      .core_sched_mb_i         (job_cfg_q.geometry.mb),
+      .core_sched_cap_i        (job_cfg_q.iter_cap),
+      .core_sched_mask_i       (job_mask_q),
+      .core_sched_rows_i       (job_cfg_q.rows),
+      .core_sched_carry_skip_i (carry_sched_skip),
+      .core_sched_carry_valid_i(carry_sched_valid),
+      .sched_core_valid_s1_o   (sched_core_valid_s1),
+      .sched_core_layer_s1_o   (sched_core_layer_s1),
+      .sched_core_iter_s1_o    (sched_core_iter_s1),
+      .sched_core_first_s1_o   (sched_core_first_s1),
+      .sched_core_last_s1_o    (sched_core_last_s1),
+      .sched_core_sweep_s1_o   (sched_core_sweep_s1),
+      .sched_core_carry_s1_o   (sched_core_carry_s1),
+      .sched_core_row_s1_o     (sched_core_row_s1)
+  );
+
+  // carry sweep and the commit-masked rows of the job
+  imb_core_carry u_carry (
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .core_carry_load_i           (desc_accept),
+      .core_carry_rows_i           (desc_cfg.rows),
+      .core_carry_commit_rounds_i  (desc_cfg.sliding.commit_rounds),
+      .core_carry_beats_per_round_i(desc_cfg.geometry.beats_per_round),
+      .core_carry_commit_mask_i    (desc_cfg.sliding.commit_mask),
+      .carry_sched_skip_o          (carry_sched_skip),
+      .carry_sched_valid_o         (carry_sched_valid),
+      .core_carry_start_i          (core_sched_carry),
+      .core_carry_window_i         (job_q.window),
+      .core_carry_valid_s2_i       (carry_s2_q),
+      .core_carry_last_s2_i        (last_s2_q),
+      .core_carry_lane_valid_i     (job_lane_valid_q),
+      .conv_carry_parity_s2_i      (conv_core_parity_s2),
+      .carry_ingest_write_o        (core_ingest_carry_o),
+      .carry_core_release_o        (carry_core_release),
+      .carry_core_pending_o        (carry_core_pending)
   );
 
   // stage 1, slot row from the issue register
@@ -406,12 +460,18 @@ module imb_core
     assign core_shift_amount_s1[slot]  = sched_core_row_s1[slot].shift;
   end
 
+  // Carry issues leave the pipeline at stage 2, so they never reach the check
+  // nodes, the write-back or the verdict.
+  assign issue_valid_s1 = sched_core_valid_s1 && !sched_core_carry_s1;
+
   // stage 2 tags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_s2_q <= 1'b0;
+      carry_s2_q <= 1'b0;
     end else begin
-      valid_s2_q <= sched_core_valid_s1;
+      valid_s2_q <= issue_valid_s1;
+      carry_s2_q <= sched_core_valid_s1 && sched_core_carry_s1;
     end
   end
 
@@ -487,7 +547,7 @@ module imb_core
     end
   end
 
-  assign pipe_busy = sched_core_valid_s1 || valid_s2_q || valid_s3_q || valid_s4_q;
+  assign pipe_busy = sched_core_valid_s1 || valid_s2_q || carry_s2_q || valid_s3_q || valid_s4_q;
 
   // stage 4 write-back steering
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_s4
@@ -571,7 +631,7 @@ module imb_core
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .core_conv_clear_i        (job_start),
-      .core_conv_valid_s1_i     (sched_core_valid_s1),
+      .core_conv_valid_s1_i     (issue_valid_s1),
       .core_conv_first_s1_i     (sched_core_first_s1),
       .core_conv_parity_s1_i    (sched_core_iter_s1[0]),
       .core_conv_valid_s2_i     (valid_s2_q),
@@ -580,6 +640,7 @@ module imb_core
       .core_conv_lane_valid_s2_i(job_lane_valid_q),
       .core_conv_syndrome_s2_i  (syndrome_s2_q),
       .shift_conv_word_s2_i     (shift_cn_word_s2),
+      .conv_core_parity_s2_o    (conv_core_parity_s2),
       .post_conv_flip_s4_i      (post_core_wb_flip_s4),
       .core_conv_valid_s4_i     (valid_s4_q),
       .core_conv_last_s4_i      (last_s4_q),
@@ -639,7 +700,7 @@ module imb_core
         conf_start_q.nb <= job_cfg_q.geometry.nb;
         conf_start_q.z <= job_cfg_q.geometry.z;
         conf_start_q.logicals <= job_cfg_q.logicals;
-        conf_start_q.col_mask <= '1;
+        conf_start_q.col_mask <= job_q.middle ? job_cfg_q.sliding.commit_mask : '1;
       end
     end
   end
@@ -672,7 +733,36 @@ module imb_core
     end
   end
 
-  assign finish_ready = conf_done_q && !sweep_pending_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_zero_q <= 1'b0;
+    end else if (job_start) begin
+      window_zero_q <= 1'b0;
+    end else if (init_done && init_zero_window) begin
+      window_zero_q <= 1'b1;
+    end
+  end
+
+  // A middle window ends when its carry is written and its confidence result
+  // is in. It leaves no token and folds into the attempt.
+  assign finish_ready = (conf_done_q || window_zero_q) && !sweep_pending_q && !carry_core_pending;
+  assign window_end   = (state_q == CORE_FINISH) && finish_ready && job_q.middle;
+
+  imb_core_attempt u_attempt (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .core_attempt_clear_i     (token_load),
+      .core_attempt_fold_i      (window_end),
+      .core_attempt_zero_i      ((state_q == CORE_INIT) || window_zero_q),
+      .core_attempt_converged_i (converged_q),
+      .core_attempt_iterations_i(iterations_q),
+      .core_attempt_confidence_i(conf_confidence_q),
+      .core_attempt_correction_i(conf_correction_q),
+      .attempt_core_converged_o (attempt_core_converged),
+      .attempt_core_iterations_o(attempt_core_iterations),
+      .attempt_core_confidence_o(attempt_core_confidence),
+      .attempt_core_correction_o(attempt_core_correction)
+  );
 
   // result token
   always_comb begin
@@ -693,16 +783,18 @@ module imb_core
         token_load = desc_accept && !job_start;
       end
       CORE_INIT: begin
-        token_d.converged = 1'b1;
-        token_d.confidence = CONF_W'(CONF_FULL);
+        token_d.converged = attempt_core_converged;
+        token_d.iterations = attempt_core_iterations;
+        token_d.confidence = attempt_core_confidence;
+        token_d.correction = attempt_core_correction;
         token_load = init_done && init_zero_decision && !job_expired;
       end
       CORE_FINISH: begin
-        token_d.converged = converged_q;
-        token_d.iterations = iterations_q;
-        token_d.confidence = conf_confidence_q;
-        token_d.correction = conf_correction_q;
-        token_load = finish_ready && !job_expired;
+        token_d.converged = attempt_core_converged;
+        token_d.iterations = attempt_core_iterations;
+        token_d.confidence = attempt_core_confidence;
+        token_d.correction = attempt_core_correction;
+        token_load = finish_ready && !job_expired && !job_q.middle;
       end
       CORE_DRAIN: begin
         token_d.status = STATUS_TIMEOUT;
@@ -737,10 +829,11 @@ module imb_core
   assign core_decision_token_o = token_q;
   assign core_decision_token_valid_o = token_valid_q;
 
+  // a middle window releases its buffer with its last carry write, never with a token
   always_comb begin
     core_ingest_release_o = '0;
-    core_ingest_release_o.valid = token_handshake;
-    core_ingest_release_o.window = token_q.window;
+    core_ingest_release_o.valid = token_handshake || carry_core_release;
+    core_ingest_release_o.window = carry_core_release ? job_q.window : token_q.window;
   end
 
   // Remaining time counts down from the job bound and holds while the token
@@ -750,7 +843,7 @@ module imb_core
       remaining_q <= '0;
     end else if (desc_accept) begin
       remaining_q <= job_start ? store_job_cycles_i[ingest_core_desc_i.bank] : FAST_RETURN_CYCLES;
-    end else if (token_handshake) begin
+    end else if (token_handshake || window_end) begin
       remaining_q <= '0;
     end else if (!token_valid_q && (remaining_q > CYCLES_W'(1))) begin
       remaining_q <= remaining_q - 1'b1;
@@ -764,7 +857,15 @@ module imb_core
 
   assign core_regfile_busy_o = (state_q != CORE_IDLE) || ingest_core_desc_valid_i;
 
-  assign core_ingest_carry_o = '0;
-  assign core_stats_window_o = 1'b0;
+  // every window decoded to its end, frame errors and timeouts excluded
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_window_q <= 1'b0;
+    end else begin
+      stats_window_q <= window_end || (token_load && (token_d.status == STATUS_DECODED));
+    end
+  end
+
+  assign core_stats_window_o = stats_window_q;
 
 endmodule

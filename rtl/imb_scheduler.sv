@@ -8,10 +8,15 @@ module imb_scheduler
     input logic                                core_sched_start_i,
     input logic                                core_sched_sweep_i,
     input logic                                core_sched_stop_i,
+    input logic                                core_sched_carry_i,
     input logic       [  MB_W-1:0]             core_sched_mb_i,
     input logic       [ITER_W-1:0]             core_sched_cap_i,
     input logic       [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
     input row_slots_t [MB_MAX-1:0]             core_sched_rows_i,
+
+    // carry sweep: retained rows and their commit-masked slot valid bits
+    input logic [MB_MAX-1:0]            core_sched_carry_skip_i,
+    input logic [MB_MAX-1:0][SLOTS-1:0] core_sched_carry_valid_i,
 
     // issue, stage 1
     output logic                    sched_core_valid_s1_o,
@@ -20,6 +25,7 @@ module imb_scheduler
     output logic                    sched_core_first_s1_o,
     output logic                    sched_core_last_s1_o,
     output logic                    sched_core_sweep_s1_o,
+    output logic                    sched_core_carry_s1_o,
     output row_slots_t              sched_core_row_s1_o
 );
 
@@ -28,11 +34,12 @@ module imb_scheduler
   localparam int unsigned HISTORY = PIPE_DEPTH - 1;
   localparam int unsigned SCORE_W = $clog2(NB_MAX + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SCHED_IDLE,
     SCHED_RUN,
     SCHED_HOLD,
-    SCHED_SWEEP
+    SCHED_SWEEP,
+    SCHED_CARRY
   } sched_state_e;
 
   function automatic logic [SCORE_W-1:0] popcount(input logic [NB_MAX-1:0] bits);
@@ -54,9 +61,14 @@ module imb_scheduler
   logic                                    issue_first_q;
   logic                                    issue_last_q;
   logic                                    issue_sweep_q;
+  logic                                    issue_carry_q;
   row_slots_t                              issue_row_q;
+  logic                                    carry_armed_q;
 
+  logic                                    carrying;
   logic                                    picking;
+  logic         [ MB_MAX-1:0]              carry_next;
+  row_slots_t   [ MB_MAX-1:0]              pick_rows;
   logic         [ MB_MAX-1:0]              row_active;
   logic         [ MB_MAX-1:0]              row_recent;
   logic         [ NB_MAX-1:0]              recent_mask;
@@ -70,7 +82,9 @@ module imb_scheduler
   logic         [ MB_MAX-1:0]              row_left;
   logic                                    pick_last;
 
-  assign picking = ((state_q == SCHED_RUN) || (state_q == SCHED_SWEEP)) && !core_sched_stop_i;
+  // The carry sweep ignores the stop, which stays set after a converged verdict.
+  assign carrying = (state_q == SCHED_CARRY);
+  assign picking = (((state_q == SCHED_RUN) || (state_q == SCHED_SWEEP)) && !core_sched_stop_i) || carrying;
 
   // recent issues
   always_comb begin
@@ -91,10 +105,29 @@ module imb_scheduler
   end
 
   // eligibility and overlap
+  // A carry issue never writes back, so the carry sweep skips the hazard check
+  // and takes its rows in order, one a cycle.
   for (genvar r = 0; r < MB_MAX; r++) begin : g_row
+    if (r == 0) begin : g_first
+      assign carry_next[r] = 1'b1;
+    end else begin : g_next
+      assign carry_next[r] = issued_q[r-1];
+    end
     assign row_active[r] = (MB_W'(r) < core_sched_mb_i);
-    assign eligible[r] = picking && row_active[r] && !issued_q[r] && !row_recent[r];
+    assign eligible[r] = picking && row_active[r] && !issued_q[r] && (carrying ? carry_next[r] : !row_recent[r]);
     assign score[r] = popcount(core_sched_mask_i[r] & recent_mask);
+  end
+
+  // masked slot valid bits for the carry, chosen ahead of the issue register
+  always_comb begin
+    pick_rows = core_sched_rows_i;
+    if (carrying) begin
+      for (int unsigned r = 0; r < MB_MAX; r++) begin
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          pick_rows[r][slot].valid = core_sched_carry_valid_i[r][slot];
+        end
+      end
+    end
   end
 
   // least overlap, lowest index on a tie
@@ -124,7 +157,7 @@ module imb_scheduler
       if (pick_onehot[r]) begin
         pick_layer = pick_layer | ROW_W'(r);
         pick_mask  = pick_mask | core_sched_mask_i[r];
-        pick_row   = pick_row | core_sched_rows_i[r];
+        pick_row   = pick_row | pick_rows[r];
       end
     end
   end
@@ -135,6 +168,7 @@ module imb_scheduler
   assign pick_last = (row_left != '0) && ((row_left & (row_left - 1'b1)) == '0);
 
   // iteration state
+  // A carry asked for with the cap's sweep waits for the sweep's last pick.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q  <= SCHED_IDLE;
@@ -145,7 +179,10 @@ module imb_scheduler
         state_q  <= SCHED_RUN;
         iter_q   <= ITER_W'(1);
         issued_q <= '0;
-      end else if (core_sched_stop_i) begin
+      end else if (core_sched_carry_i && !core_sched_sweep_i) begin
+        state_q  <= SCHED_CARRY;
+        issued_q <= core_sched_carry_skip_i;
+      end else if (core_sched_stop_i && !carrying) begin
         state_q <= SCHED_IDLE;
       end else if ((state_q == SCHED_HOLD) && core_sched_sweep_i) begin
         state_q  <= SCHED_SWEEP;
@@ -153,7 +190,12 @@ module imb_scheduler
         issued_q <= '0;
       end else if (pick_valid && pick_last) begin
         issued_q <= '0;
-        if (state_q == SCHED_SWEEP) begin
+        if (carrying) begin
+          state_q <= SCHED_IDLE;
+        end else if ((state_q == SCHED_SWEEP) && carry_armed_q) begin
+          state_q  <= SCHED_CARRY;
+          issued_q <= core_sched_carry_skip_i;
+        end else if (state_q == SCHED_SWEEP) begin
           state_q <= SCHED_IDLE;
         end else if (iter_q >= core_sched_cap_i) begin
           state_q <= SCHED_HOLD;
@@ -163,6 +205,16 @@ module imb_scheduler
       end else if (pick_valid) begin
         issued_q <= issued_q | pick_onehot;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_armed_q <= 1'b0;
+    end else if (core_sched_start_i || carrying) begin
+      carry_armed_q <= 1'b0;
+    end else if ((state_q == SCHED_HOLD) && core_sched_sweep_i) begin
+      carry_armed_q <= core_sched_carry_i;
     end
   end
 
@@ -193,11 +245,13 @@ module imb_scheduler
       issue_first_q <= 1'b0;
       issue_last_q  <= 1'b0;
       issue_sweep_q <= 1'b0;
+      issue_carry_q <= 1'b0;
     end else if (pick_valid) begin
       issue_iter_q  <= iter_q;
       issue_first_q <= (issued_q == '0);
       issue_last_q  <= pick_last;
       issue_sweep_q <= (state_q == SCHED_SWEEP);
+      issue_carry_q <= carrying;
     end
   end
 
@@ -210,12 +264,13 @@ module imb_scheduler
     end
   end
 
-  assign sched_core_valid_s1_o = history_valid_q[0] && !core_sched_stop_i;
+  assign sched_core_valid_s1_o = history_valid_q[0] && (issue_carry_q || !core_sched_stop_i);
   assign sched_core_layer_s1_o = history_layer_q[0];
   assign sched_core_iter_s1_o  = issue_iter_q;
   assign sched_core_first_s1_o = issue_first_q;
   assign sched_core_last_s1_o  = issue_last_q;
   assign sched_core_sweep_s1_o = issue_sweep_q;
+  assign sched_core_carry_s1_o = issue_carry_q;
   assign sched_core_row_s1_o   = issue_row_q;
 
 endmodule
