@@ -47,7 +47,13 @@ bind imb_ingest_slice imb_ingest_slice_sva #(
   .WIDTH(WIDTH)
 ) u_slice_sva (.*);
 bind imb_code_store imb_code_store_sva u_code_store_sva (.*);
-bind imb_core imb_core_sva u_core_sva (.*);
+bind imb_core imb_core_sva u_core_sva (
+  .*,
+  .attempt_converged_q (u_attempt.converged_q),
+  .attempt_iterations_q(u_attempt.iterations_q),
+  .attempt_confidence_q(u_attempt.confidence_q),
+  .attempt_correction_q(u_attempt.correction_q)
+);
 bind imb_posterior imb_posterior_sva u_posterior_sva (.*);
 bind imb_shifter_net imb_shifter_net_sva u_shifter_net_sva (.*);
 bind imb_cn_array imb_cn_array_sva u_cn_array_sva (.*);

@@ -1,51 +1,69 @@
 module imb_core_sva
   import imb_pkg::*;
 (
-  input logic            clk_i,
-  input logic            rst_ni,
-  input bank_cfg_array_t store_cfg_i,
+    input logic            clk_i,
+    input logic            rst_ni,
+    input bank_cfg_array_t store_cfg_i,
 
-  // ports of the core
-  input job_desc_t                                     ingest_core_desc_i,
-  input logic                                          ingest_core_desc_valid_i,
-  input logic                                          core_ingest_desc_ready_o,
-  input window_syndrome_t [ WINDOWS-1:0]               ingest_core_syndrome_i,
-  input window_event_t                                 core_ingest_release_o,
-  input logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
-  input logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
-  input logic             [   COL_W-1:0]               conf_core_post_col_i,
-  input post_word_t                                    core_conf_post_word_o,
-  input logic             [ WINDOWS-1:0]               decision_core_expired_i,
-  input core_token_t                                   core_decision_token_o,
-  input logic                                          core_decision_token_valid_o,
-  input logic                                          decision_core_token_ready_i,
+    // ports of the core
+    input job_desc_t                                     ingest_core_desc_i,
+    input logic                                          ingest_core_desc_valid_i,
+    input logic                                          core_ingest_desc_ready_o,
+    input window_syndrome_t [ WINDOWS-1:0]               ingest_core_syndrome_i,
+    input window_event_t                                 core_ingest_release_o,
+    input carry_write_t                                  core_ingest_carry_o,
+    input logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
+    input logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
+    input logic             [   COL_W-1:0]               conf_core_post_col_i,
+    input post_word_t                                    core_conf_post_word_o,
+    input logic             [ WINDOWS-1:0]               decision_core_expired_i,
+    input core_token_t                                   core_decision_token_o,
+    input logic                                          core_decision_token_valid_o,
+    input logic                                          decision_core_token_ready_i,
+    input logic                                          core_stats_window_o,
 
-  // issue and write-back
-  input logic                                sched_core_valid_s1,
-  input logic        [ ROW_W-1:0]            sched_core_layer_s1,
-  input logic        [ITER_W-1:0]            sched_core_iter_s1,
-  input logic                                sched_core_sweep_s1,
-  input logic                                post_init_valid,
-  input logic        [ COL_W-1:0]            post_init_col,
-  input post_word_t                          post_init_word,
-  input logic                                core_post_wb_valid_s4,
-  input logic        [ SLOTS-1:0]            core_post_wb_slot_valid_s4,
-  input logic        [ SLOTS-1:0][COL_W-1:0] core_post_wb_col_s4,
-  input delta_word_t [ SLOTS-1:0]            shift_post_delta_s4,
+    // issue and write-back
+    input logic                                sched_core_valid_s1,
+    input logic        [ ROW_W-1:0]            sched_core_layer_s1,
+    input logic        [ITER_W-1:0]            sched_core_iter_s1,
+    input logic                                sched_core_sweep_s1,
+    input logic                                sched_core_carry_s1,
+    input logic                                sched_core_last_s1,
+    input logic                                core_cn_valid_s2,
+    input logic                                post_init_valid,
+    input logic        [ COL_W-1:0]            post_init_col,
+    input post_word_t                          post_init_word,
+    input logic                                core_post_wb_valid_s4,
+    input logic        [ SLOTS-1:0]            core_post_wb_slot_valid_s4,
+    input logic        [ SLOTS-1:0][COL_W-1:0] core_post_wb_col_s4,
+    input delta_word_t [ SLOTS-1:0]            shift_post_delta_s4,
 
-  // verdicts and the confidence pass
-  input logic              conv_core_verdict_valid,
-  input logic              conv_core_converged,
-  input logic              conv_core_sweep,
-  input logic [ITER_W-1:0] conv_core_iter,
-  input logic              conf_start,
-  input logic              conf_busy_q,
+    // verdicts and the confidence pass
+    input logic                      conv_core_verdict_valid,
+    input logic                      conv_core_converged,
+    input logic                      conv_core_sweep,
+    input logic         [ITER_W-1:0] conv_core_iter,
+    input logic                      conf_start,
+    input logic                      conf_busy_q,
+    input conf_start_t               core_conf_start_o,
+    input conf_result_t              conf_core_result_i,
 
-  // held configuration and the write-back flip
-  /* verilator lint_off UNUSEDSIGNAL */
-  input bank_cfg_t         job_cfg_q,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input logic              post_core_wb_flip_s4
+    // carry and the end of a middle window
+    input logic carry_core_release,
+    input logic window_end,
+    input logic window_zero_q,
+
+    // attempt accumulator
+    input logic                    attempt_converged_q,
+    input logic [      ITER_W-1:0] attempt_iterations_q,
+    input logic [      CONF_W-1:0] attempt_confidence_q,
+    input logic [CORRECTION_W-1:0] attempt_correction_q,
+
+    // held configuration and the write-back flip
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_cfg_t job_cfg_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      post_core_wb_flip_s4
 );
 
   localparam int unsigned AGE_W = $clog2(PIPE_DEPTH + 1);
@@ -82,8 +100,9 @@ module imb_core_sva
   logic        [          3:0]             abort_age_q;
   logic                                    token_waiting_q;
   core_token_t                             token_held_q;
-  logic        [          2:0]             issue_valid_q;
-  logic        [          2:0]             issue_sweep_q;
+  logic        [          3:0]             issue_valid_q;
+  logic        [          3:0]             issue_sweep_q;
+  logic        [          3:0]             issue_carry_q;
   logic        [          2:0][ITER_W-1:0] issue_iter_q;
 
   logic                                    started_q;
@@ -129,7 +148,7 @@ module imb_core_sva
       job_stopped_q <= 1'b0;
       abort_age_q <= '0;
     end else begin
-      if (token_handshake) begin
+      if (token_handshake || window_end) begin
         outstanding_q <= 1'b0;
       end
       if (decoding && decision_core_expired_i[job_q.window]) begin
@@ -177,8 +196,12 @@ module imb_core_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_waiting_q |-> core_decision_token_valid_o && (core_decision_token_o == token_held_q));
 
-  a_release_at_handshake :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) core_ingest_release_o.valid == token_handshake);
+  a_release_cause :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_release_o.valid == (token_handshake || carry_core_release));
+
+  a_release_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(token_handshake && carry_core_release));
 
   a_release_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -249,14 +272,15 @@ module imb_core_sva
     end
   end
 
+  // carry issues never write back, so the hazard does not apply to them
   a_self_hazard :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_core_valid_s1 |-> (layer_age_q[sched_core_layer_s1] >= age_t'(PIPE_DEPTH)));
+    sched_core_valid_s1 && !sched_core_carry_s1 |-> (layer_age_q[sched_core_layer_s1] >= age_t'(PIPE_DEPTH)));
 
   // an iteration lasts max(MB, D) cycles
   assign iteration_cycles = (int'(store_cfg_i[job_q.bank].geometry.mb) > PIPE_DEPTH)
                           ? int'(store_cfg_i[job_q.bank].geometry.mb) : PIPE_DEPTH;
-  assign iteration_change = sched_core_valid_s1 && !sched_core_sweep_s1 && started_q
+  assign iteration_change = sched_core_valid_s1 && !sched_core_sweep_s1 && !sched_core_carry_s1 && started_q
                           && (sched_core_iter_s1 != last_iter_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,7 +291,8 @@ module imb_core_sva
     end else if (desc_accept) begin
       started_q <= 1'b0;
       iteration_age_q <= '0;
-    end else if (sched_core_valid_s1 && !sched_core_sweep_s1 && (!started_q || iteration_change)) begin
+    end else if (sched_core_valid_s1 && !sched_core_sweep_s1 && !sched_core_carry_s1
+                 && (!started_q || iteration_change)) begin
       started_q <= 1'b1;
       last_iter_q <= sched_core_iter_s1;
       iteration_age_q <= 8'd1;
@@ -289,10 +314,12 @@ module imb_core_sva
     if (!rst_ni) begin
       issue_valid_q <= '0;
       issue_sweep_q <= '0;
+      issue_carry_q <= '0;
       issue_iter_q  <= '0;
     end else begin
-      issue_valid_q <= {issue_valid_q[1:0], sched_core_valid_s1};
-      issue_sweep_q <= {issue_sweep_q[1:0], sched_core_sweep_s1};
+      issue_valid_q <= {issue_valid_q[2:0], sched_core_valid_s1};
+      issue_sweep_q <= {issue_sweep_q[2:0], sched_core_sweep_s1};
+      issue_carry_q <= {issue_carry_q[2:0], sched_core_valid_s1 && sched_core_carry_s1};
       issue_iter_q  <= {issue_iter_q[1:0], sched_core_iter_s1};
     end
   end
@@ -309,6 +336,20 @@ module imb_core_sva
 
   a_wb_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_post_wb_valid_s4 |-> decoding);
+
+  // carry issues only read
+  a_carry_no_check_nodes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_cn_valid_s2 |-> !issue_carry_q[0]);
+
+  a_carry_no_wb :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_post_wb_valid_s4 |-> !issue_carry_q[2]);
+
+  a_carry_no_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) conv_core_verdict_valid |-> !issue_carry_q[3]);
+
+  a_carry_issue_middle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_core_valid_s1 && sched_core_carry_s1 |-> decoding && job_q.middle);
 
   a_conf_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) conf_start |-> !conf_busy_q);
@@ -327,8 +368,9 @@ module imb_core_sva
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         if (core_post_wb_slot_valid_s4[slot] && (core_post_wb_col_s4[slot] < COL_W'(NB_MAX))) begin
           for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
-            shadow_q[core_post_wb_col_s4[slot]][lane] <=
-                saturate(int'(shadow_q[core_post_wb_col_s4[slot]][lane]) + int'(shift_post_delta_s4[slot][lane]));
+            int sum;
+            sum = int'(shadow_q[core_post_wb_col_s4[slot]][lane]) + int'(shift_post_delta_s4[slot][lane]);
+            shadow_q[core_post_wb_col_s4[slot]][lane] <= saturate(sum);
           end
         end
       end
@@ -393,5 +435,179 @@ module imb_core_sva
 
   a_converged_syndrome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_check_q |-> syndrome_ok_q);
+
+  // sliding-window mode: middle windows, carry and the attempt result
+  logic              carry_released_q;
+  logic [   ROW_W:0] carry_count_q;
+  logic [   ROW_W:0] carry_rows;
+  logic              carry_data_check_q;
+  logic              carry_data_ok_q;
+  logic              after_token_q;
+  logic              window_end_q;
+  logic              sweep_seen_q;
+  logic              middle_seen_q;
+  logic [2*MB_W-1:0] carry_first;
+
+  assign carry_first = (2 * MB_W)'(job_cfg_q.sliding.commit_rounds)
+                     * (2 * MB_W)'(job_cfg_q.geometry.beats_per_round);
+  assign carry_rows = (ROW_W + 1)'(int'(job_cfg_q.geometry.mb) - int'(carry_first));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_released_q <= 1'b0;
+      carry_count_q <= '0;
+      sweep_seen_q <= 1'b0;
+    end else if (desc_accept) begin
+      carry_released_q <= 1'b0;
+      carry_count_q <= '0;
+      sweep_seen_q <= 1'b0;
+    end else begin
+      if (core_ingest_carry_o.valid) begin
+        carry_count_q <= carry_count_q + 1'b1;
+      end
+      if (carry_core_release) begin
+        carry_released_q <= 1'b1;
+      end
+      if (sched_core_valid_s1 && sched_core_sweep_s1) begin
+        sweep_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  a_middle_no_frame_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_accept && ingest_core_desc_i.middle |-> !ingest_core_desc_i.frame_error);
+
+  a_middle_no_deadline :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    outstanding_q && job_q.middle |-> !decision_core_expired_i[job_q.window]);
+
+  a_middle_carries_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    outstanding_q && job_q.middle |-> (int'(job_cfg_q.geometry.mb) > int'(carry_first)));
+
+  a_no_middle_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_decision_token_valid_o |-> !job_q.middle);
+
+  a_end_only_middle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_end |-> outstanding_q && job_q.middle && !core_decision_token_valid_o);
+
+  // carry rows: into the other buffer, each once and in order, then the release
+  a_carry_in_middle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_carry_o.valid |-> decoding && job_q.middle && !carry_released_q);
+
+  a_carry_other_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_carry_o.valid |-> (core_ingest_carry_o.window != job_q.window));
+
+  a_carry_row_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_carry_o.valid |-> ((ROW_W + 1)'(core_ingest_carry_o.row) == carry_count_q)
+                                  && (carry_count_q < carry_rows));
+
+  a_carry_release_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    carry_core_release |-> core_ingest_carry_o.valid && (carry_count_q + 1'b1 == carry_rows)
+                           && (core_ingest_release_o.window == job_q.window));
+
+  a_end_after_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_end |-> carry_released_q || carry_core_release);
+
+  a_middle_released_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) carry_core_release |-> !carry_released_q);
+
+  // carry row from the syndrome and the committed hard decisions of the shadow
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carry_data_check_q <= 1'b0;
+      carry_data_ok_q <= 1'b1;
+    end else begin
+      carry_data_check_q <= core_ingest_carry_o.valid;
+      if (core_ingest_carry_o.valid) begin
+        int unsigned r;
+        int unsigned z;
+        logic        ok;
+        r  = int'(core_ingest_carry_o.row) + int'(carry_first);
+        z  = int'(job_cfg_q.geometry.z);
+        ok = (r < MB_MAX);
+        for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+          logic parity;
+          parity = 1'b0;
+          if ((lane < z) && (r < MB_MAX)) begin
+            parity = ingest_core_syndrome_i[job_q.window][r][lane];
+            for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+              if (job_cfg_q.rows[r][slot].valid
+                  && job_cfg_q.sliding.commit_mask[job_cfg_q.rows[r][slot].col]) begin
+                parity = parity ^ shadow_q[job_cfg_q.rows[r][slot].col]
+                                          [(lane + int'(job_cfg_q.rows[r][slot].shift)) % z]
+                                          [POST_W-1];
+              end
+            end
+          end
+          ok = ok && (core_ingest_carry_o.data[lane] == parity);
+        end
+        carry_data_ok_q <= ok;
+      end
+    end
+  end
+
+  a_carry_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) carry_data_check_q |-> carry_data_ok_q);
+
+  // the confidence pass of a middle window covers the committed block-columns only
+  a_conf_col_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_conf_start_o.valid
+    |-> (core_conf_start_o.col_mask == (job_q.middle ? job_cfg_q.sliding.commit_mask : '1)));
+
+  // attempt accumulator
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_token_q <= 1'b1;
+      window_end_q  <= 1'b0;
+      middle_seen_q <= 1'b0;
+    end else begin
+      window_end_q <= window_end;
+      if (token_handshake) begin
+        after_token_q <= 1'b1;
+        middle_seen_q <= 1'b0;
+      end else if (desc_accept) begin
+        after_token_q <= 1'b0;
+      end
+      if (window_end) begin
+        middle_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  a_attempt_identity :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_accept && after_token_q |-> attempt_converged_q && (attempt_iterations_q == '0)
+                                     && (attempt_confidence_q == CONF_W'(CONF_FULL))
+                                     && (attempt_correction_q == '0));
+
+  a_stats_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_stats_window_o == (window_end_q
+                            || (token_first && (core_decision_token_o.status == STATUS_DECODED))));
+
+  c_carry_after_converged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) carry_core_release && !window_zero_q && !sweep_seen_q);
+
+  c_carry_after_cap_sweep :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) carry_core_release && sweep_seen_q);
+
+  c_carry_at_iteration_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) carry_core_release && window_zero_q);
+
+  c_conf_after_carry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    decoding && job_q.middle && conf_core_result_i.valid && conf_busy_q && carry_released_q);
+
+  c_attempt_token :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_first && middle_seen_q && (core_decision_token_o.status == STATUS_DECODED));
 
 endmodule
