@@ -11,6 +11,7 @@ import model as m
 
 BIG_DEADLINE = 0xFFF
 SETTLE_CYCLES = 4000
+FLUSH_PAUSE = 1000
 
 
 class Session:
@@ -56,6 +57,10 @@ class Session:
 
     def drain(self):
         self.lines.append("Q")
+
+    def pause(self, cycles):
+        """Holds the next operation, beat or register access, for the given cycles."""
+        self.lines.append(f"P {cycles}")
 
     def settle(self):
         """Wait out a commit copy that started when a job closed. The gap only
@@ -976,6 +981,9 @@ def test_sliding_errors(rng):
         s.note(f"flush in the {where}")
         tag = s.next_tag()
         beats(tag, detectors, 0, position + 1)
+        # a beat that ends a window waits for the decoder, which the model does not time
+        s.drain()
+        s.pause(FLUSH_PAUSE)
         s.write(m.REG_CMD, m.CMD_FLUSH)
         beats(tag, detectors, position + 1, len(detectors) - position - 1)
         good()

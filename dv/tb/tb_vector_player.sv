@@ -89,6 +89,10 @@ module tb_vector_player
           decisions_expected++;
         end
         "Q": tb_lib::drain(DRAIN_LIMIT);
+        "P": begin
+          fields = $sscanf(line, "%s %d", op, value_a);
+          tb_lib::cycles(int'(value_a));
+        end
         default: tb_error($sformatf("vectors line %0d: unknown operation %s", line_number, op));
       endcase
       if (error_count > error_limit) break;
