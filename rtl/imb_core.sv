@@ -105,7 +105,10 @@ module imb_core
   logic        [         MB_MAX-1:0]              carry_sched_skip;
   logic        [         MB_MAX-1:0][  SLOTS-1:0] carry_sched_valid;
   lane_mask_t                                     conv_core_parity_s2;
+  // the last carry write is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                           carry_core_release;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           carry_core_pending;
 
   // stage 1
@@ -346,14 +349,11 @@ module imb_core
     end
   end
 
-  // prior clamp, inactive lanes zero
+  // inactive lanes zero, -128 clamped in the posterior unit
   always_comb begin
     init_word_negative = 1'b0;
     for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
       init_word[lane] = post_t'(store_core_llr_rdata_i[lane*LLR_W+:LLR_W]);
-      if (init_word[lane] == post_t'(-POST_MAX - 1)) begin
-        init_word[lane] = post_t'(-POST_MAX);
-      end
       if (!job_lane_valid_q[lane]) begin
         init_word[lane] = '0;
       end
@@ -829,11 +829,13 @@ module imb_core
   assign core_decision_token_o = token_q;
   assign core_decision_token_valid_o = token_valid_q;
 
-  // a middle window releases its buffer with its last carry write, never with a token
+  // A middle window hands its buffer back when it ends, never with a token.
+  // Releasing it at the last carry write would let a new job take the buffer,
+  // and time out, while the confidence pass of the middle window still runs.
   always_comb begin
     core_ingest_release_o = '0;
-    core_ingest_release_o.valid = token_handshake || carry_core_release;
-    core_ingest_release_o.window = carry_core_release ? job_q.window : token_q.window;
+    core_ingest_release_o.valid = token_handshake || window_end;
+    core_ingest_release_o.window = window_end ? job_q.window : token_q.window;
   end
 
   // Remaining time counts down from the job bound and holds while the token

@@ -198,10 +198,10 @@ module imb_core_sva
 
   a_release_cause :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_ingest_release_o.valid == (token_handshake || carry_core_release));
+    core_ingest_release_o.valid == (token_handshake || window_end));
 
   a_release_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(token_handshake && carry_core_release));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(token_handshake && window_end));
 
   a_release_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -509,8 +509,7 @@ module imb_core_sva
 
   a_carry_release_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    carry_core_release |-> core_ingest_carry_o.valid && (carry_count_q + 1'b1 == carry_rows)
-                           && (core_ingest_release_o.window == job_q.window));
+    carry_core_release |-> core_ingest_carry_o.valid && (carry_count_q + 1'b1 == carry_rows));
 
   a_end_after_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni) window_end |-> carry_released_q || carry_core_release);
