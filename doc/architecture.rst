@@ -44,11 +44,12 @@ Units
      - ``imb_ingest``, ``imb_ingest_slice``
      - input slice, stream framing and errors, detector formation, two window buffers, bank binding, admission rule
    * - decoder core
-     - ``imb_core``
-     - job intake, posterior initialization, pipeline control, result tokens, timeouts
+     - ``imb_core``, ``imb_core_carry``, ``imb_core_attempt``
+     - job intake, posterior initialization, pipeline control, result tokens, timeouts, the carry of a middle window
+       and the attempt result
    * - layer scheduler
      - ``imb_scheduler``
-     - layer issue order, bubbles, iteration count, speculative issue and stop
+     - layer issue order, bubbles, iteration count, speculative issue and stop, carry issues
    * - convergence unit
      - ``imb_convergence``
      - per-iteration syndrome check on the hard decision and flip tracking
@@ -63,7 +64,8 @@ Units
      - 64 check processors and the compressed check state
    * - confidence unit
      - ``imb_confidence``
-     - logical correction and minimum posterior magnitude per logical support
+     - logical correction and minimum posterior magnitude per logical support, over the block-columns of a column
+       mask
    * - decision unit
      - ``imb_decision``
      - outcome correction, accept rule, deadline counters, output FIFO, stream master
@@ -97,8 +99,8 @@ counter in the decision unit. The decoder takes descriptors in order. It returns
 window has already expired at once, and decodes the others: it initializes the posteriors from the bank's LLR table
 one block-column per cycle, runs iterations until convergence or the iteration cap, runs the confidence pass, and
 hands one result token to the decision unit. The window is released in the cycle the decision unit takes the token.
-The decision unit forms the decision beat and writes it to the output FIFO, and the statistics count it when it
-leaves on ``m_axis``.
+The decision unit forms the decision beat and writes it to the output FIFO. The statistics register the decision
+event when it leaves on ``m_axis`` and count it in the next cycle, so the output handshake only loads one register.
 
 The slice (``imb_ingest_slice``) registers TREADY from its occupancy after the current cycle and from the code
 store's configured flag. TREADY therefore first rises in the cycle after ``STATUS.configured`` is set. The framing
@@ -282,7 +284,10 @@ Carry
 ~~~~~
 
 After the last verdict of a middle window (convergence, the check-only sweep after the cap, or the iteration-zero
-decision), the scheduler issues the retained block-rows C BPR to MB - 1 once each in a carry state. Their slot rows
+decision), the scheduler issues the retained block-rows C BPR to MB - 1 once each in a carry state. After a
+convergence the carry starts at once, after the cap it follows the check-only sweep, and at iteration zero it
+follows the initialization. The carry logic sits in ``imb_core_carry`` and the accumulator in
+``imb_core_attempt``. Their slot rows
 come from a second set of rows that the decoder registers with the job, whose valid bits are ANDed with the commit
 mask, so the crossbar select path is the same as for an iteration. A carry issue reads the final posteriors through
 the crossbar and the forward shifters like any layer, and the convergence unit's parity path forms the detector bits
