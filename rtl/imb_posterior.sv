@@ -34,28 +34,28 @@ module imb_posterior
   localparam post_t POST_MIN = -post_t'(POST_MAX);
   localparam post_t POST_NEG_FULL = {1'b1, {(POST_W - 1) {1'b0}}};
 
-  post_word_t  [NB_MAX-1:0]            post_q;
-  post_word_t  [NB_MAX-1:0]            post_d;
-  logic        [NB_MAX-1:0]            post_we;
+  post_word_t  [  NB_MAX-1:0]            post_q;
+  post_word_t  [  NB_MAX-1:0]            post_d;
+  logic        [  NB_MAX-1:0]            post_we;
 
-  post_word_t                          init_word;
-  logic        [NB_MAX-1:0]            init_hit;
+  post_word_t                            init_word;
+  logic        [  NB_MAX-1:0]            init_hit;
 
-  logic        [NB_MAX-1:0][SLOTS-1:0] wb_hit_s4;
-  logic        [NB_MAX-1:0]            wb_commit_s4;
-  delta_word_t [NB_MAX-1:0]            wb_delta_s4;
-  post_word_t  [NB_MAX-1:0]            wb_word_s4;
-  logic        [NB_MAX-1:0][Z_MAX-1:0] wb_lane_flip_s4;
-  logic        [NB_MAX-1:0]            wb_col_flip_s4;
+  logic        [  NB_MAX-1:0][SLOTS-1:0] wb_hit_s4;
+  logic        [  NB_MAX-1:0]            wb_commit_s4;
+  delta_word_t [  NB_MAX-1:0]            wb_delta_s4;
+  post_word_t  [  NB_MAX-1:0]            wb_word_s4;
+  logic        [  NB_MAX-1:0][Z_MAX-1:0] wb_lane_flip_s4;
+  logic        [  NB_MAX-1:0]            wb_col_flip_s4;
 
-  // crossbar read
+  // Reads see zero columns above NB_MAX, up to a power of two, so no index passes the end.
+  post_word_t  [2**COL_W-1:0]            post_padded;
+  assign post_padded = $bits(post_padded)'(post_q);
+
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_read
-    assign post_core_read_word_o[slot] = (core_post_read_col_i[slot] < COL_W'(NB_MAX))
-                                       ? post_q[core_post_read_col_i[slot]]
-                                       : '0;
+    assign post_core_read_word_o[slot] = post_padded[core_post_read_col_i[slot]];
   end
-
-  assign post_conf_word_o = (conf_post_col_i < COL_W'(NB_MAX)) ? post_q[conf_post_col_i] : '0;
+  assign post_conf_word_o = post_padded[conf_post_col_i];
 
   // Clamp -128 on the way in, so the stored range holds even when a prior
   // reaches the port unclamped.

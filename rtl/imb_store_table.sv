@@ -81,10 +81,8 @@ module imb_store_table
       copy_phase_q <= COPY_READ;
     end else if (store_table_copy_start_i || copy_write) begin
       copy_phase_q <= COPY_READ;
-    end else if (copy_read) begin
-      copy_phase_q <= COPY_RAM_DATA;
-    end else if (copy_hold) begin
-      copy_phase_q <= COPY_HELD_DATA;
+    end else if (copy_read || copy_hold) begin
+      copy_phase_q <= copy_read ? COPY_RAM_DATA : COPY_HELD_DATA;
     end
   end
 

@@ -136,12 +136,22 @@ module imb_posterior_sva
       core_post_read_col_i[slot] < COL_W'(NB_MAX)
       |-> post_core_read_word_o[slot] === post_q[core_post_read_col_i[slot]])
     else $error("posterior: crossbar slot %0d returned the wrong column", slot);
+
+    a_read_past_end :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_post_read_col_i[slot] >= COL_W'(NB_MAX) |-> post_core_read_word_o[slot] === '0)
+    else $error("posterior: crossbar slot %0d past the last column is not zero", slot);
   end
 
   a_conf_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     conf_post_col_i < COL_W'(NB_MAX) |-> post_conf_word_o === post_q[conf_post_col_i])
   else $error("posterior: confidence read returned the wrong column");
+
+  a_conf_past_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_post_col_i >= COL_W'(NB_MAX) |-> post_conf_word_o === '0)
+  else $error("posterior: confidence read past the last column is not zero");
 
   // storage updates
   for (genvar col = 0; col < NB_MAX; col++) begin : g_col
