@@ -9,6 +9,10 @@ SMALL_F := rtl/imb_small.f
 LINT_WAIVERS := rtl/imb_lint.vlt
 VECTORS := $(BUILD)/vectors
 
+# parallel runs of the test runners; empty leaves the choice to each runner
+SIM_JOBS ?=
+SIM_JOBS_OPTION = $(if $(SIM_JOBS),--jobs $(SIM_JOBS))
+
 .PHONY: all ci lint elab test model-test vectors sim-test mutants formal coverage synth compare clean
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equivalence pnr-gates
 .PHONY: random-vectors random
@@ -41,12 +45,12 @@ vectors:
 	$(PYTHON) -B dv/model/vectors.py $(VECTORS)
 
 sim-test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --vectors $(VECTORS) --seed $(SEED)
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --vectors $(VECTORS) --seed $(SEED) $(SIM_JOBS_OPTION)
 
 # planted faults of the units whose own tests pass
 mutants: vectors
 	$(PYTHON) -B dv/mutants/equivalence/prove.py --build $(BUILD)/equivalence
-	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS)
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS) $(SIM_JOBS_OPTION)
 
 # random-geometry regression at full size, in Verilator; longer runs set more seeds or jobs
 RANDOM_SEEDS ?= 1 2 3 4 5 6 7 8
@@ -65,14 +69,15 @@ random-vectors:
 # the same build folder and options as coverage, so the full-size model is built once
 random: random-vectors
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --sim verilator --verilator-size full --coverage \
-		--random-vectors $(RANDOM_VECTORS) --tests $(RANDOM_TESTS) --seed $(SEED) --timeout $(RANDOM_TIMEOUT)
+		--random-vectors $(RANDOM_VECTORS) --tests $(RANDOM_TESTS) --seed $(SEED) --timeout $(RANDOM_TIMEOUT) \
+		$(SIM_JOBS_OPTION)
 
 # line and branch coverage of the RTL from the Verilator runs, the random regression included
 COVERAGE_SIZES ?= small,full
 
 coverage: vectors random-vectors
 	$(PYTHON) dv/coverage_report.py --build $(BUILD)/coverage --vectors $(VECTORS) --seed $(SEED) --verilator-size $(COVERAGE_SIZES) \
-		--random-vectors $(RANDOM_VECTORS) --timeout $(RANDOM_TIMEOUT)
+		--random-vectors $(RANDOM_VECTORS) --timeout $(RANDOM_TIMEOUT) $(SIM_JOBS_OPTION)
 
 # proofs at the reduced build; a failed, undecided or unreached result fails the target
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
