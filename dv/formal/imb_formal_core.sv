@@ -11,7 +11,9 @@ module imb_formal_core
     parameter bit PROGRESS = 1'b1,
     parameter int unsigned TEST_Z = 3,
     // 1 starts the window alternation at either window
-    parameter bit WINDOW_FIRST_FREE = 1'b0
+    parameter bit WINDOW_FIRST_FREE = 1'b0,
+    // 1 lets a descriptor be a middle window, 0 ties the middle flag to 0
+    parameter bit SLIDING = 1'b1
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -33,12 +35,18 @@ module imb_formal_core
   localparam int unsigned PROPERTY_IDLE = 3;
   localparam int unsigned HELD_W = 2;
   localparam int unsigned AGE_W = 8;
+  localparam int unsigned CARRY_COUNT_W = MB_W;
+
+  // The core sees a window two cycles after its ending beat is accepted at the
+  // port (input slice, descriptor queue), so the window time is checked less these.
+  localparam int unsigned HANDOFF_CYCLES = 2;
 
   // fixed test code: MB 2, NB 4, one round of two beats
   localparam int unsigned TEST_MB = 2;
   localparam int unsigned TEST_NB = 4;
+  localparam logic [NB_MAX-1:0] TEST_COMMIT_MASK = NB_MAX'('b0111);
 
-  function automatic bank_cfg_t test_code();
+  function automatic bank_cfg_t test_code(logic sliding);
     bank_cfg_t cfg;
     cfg = '0;
     cfg.geometry.mb = MB_W'(TEST_MB);
@@ -60,10 +68,19 @@ module imb_formal_core
     cfg.iter_cap = ITER_W'(CAP_LIMIT);
     cfg.logicals = LOGICAL_CNT_W'(2);
     cfg.deadline = DEADLINE_RESET;
+    // sliding bank: windows of two rounds of one beat, committing one round
+    if (sliding) begin
+      cfg.geometry.rounds = MB_W'(2);
+      cfg.geometry.beats_per_round = MB_W'(1);
+      cfg.sliding.enable = 1'b1;
+      cfg.sliding.commit_rounds = MB_W'(1);
+      cfg.sliding.commit_mask = TEST_COMMIT_MASK;
+    end
     return cfg;
   endfunction
 
-  localparam bank_cfg_t TEST_CODE = test_code();
+  localparam bank_cfg_t TEST_CODE = test_code(1'b0);
+  localparam bank_cfg_t TEST_CODE_SLIDING = test_code(SLIDING);
 
   // commit rules of the interface specification, cap limited for the proof
   function automatic logic bank_valid(bank_cfg_t cfg);
@@ -78,6 +95,10 @@ module imb_formal_core
          && (cfg.iter_cap >= ITER_W'(1)) && (cfg.iter_cap <= ITER_W'(CAP_LIMIT))
          && (cfg.norm >= NORM_W'(1)) && (cfg.norm <= NORM_W'(16))
          && (cfg.logicals <= LOGICAL_CNT_W'(LOGICALS));
+    if (cfg.sliding.enable) begin
+      ok = ok && (cfg.geometry.rounds >= MB_W'(2)) && (cfg.sliding.commit_rounds >= MB_W'(1))
+           && (cfg.sliding.commit_rounds < cfg.geometry.rounds);
+    end
     weight = '0;
     for (int row = 0; row < MB_MAX; row++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -89,6 +110,10 @@ module imb_formal_core
                          && (cfg.rows[row][other].col == cfg.rows[row][slot].col));
           end
           weight[cfg.rows[row][slot].col] += 1'b1;
+          if (cfg.sliding.enable
+              && (row < int'(cfg.sliding.commit_rounds) * int'(cfg.geometry.beats_per_round))) begin
+            ok = ok && cfg.sliding.commit_mask[cfg.rows[row][slot].col];
+          end
         end
       end
     end
@@ -103,6 +128,15 @@ module imb_formal_core
     issue = (int'(cfg.geometry.mb) > int'(PIPE_DEPTH)) ? int'(cfg.geometry.mb) : PIPE_DEPTH;
     return CYCLES_W'(JOB_FIXED_CYCLES + 2 * int'(cfg.geometry.nb)
                      + (int'(cfg.iter_cap) + 1) * issue + 3 * PIPE_DEPTH);
+  endfunction
+
+  function automatic logic [CYCLES_W-1:0] window_bound(bank_cfg_t cfg);
+    return job_bound(cfg) + CYCLES_W'(cfg.geometry.mb) + CYCLES_W'(PIPE_DEPTH - HANDOFF_CYCLES);
+  endfunction
+
+  function automatic logic [CARRY_COUNT_W-1:0] carry_rows(bank_cfg_t cfg);
+    return CARRY_COUNT_W'(int'(cfg.geometry.mb)
+                          - int'(cfg.sliding.commit_rounds) * int'(cfg.geometry.beats_per_round));
   endfunction
 
   // reset in the first cycle only
@@ -120,6 +154,7 @@ module imb_formal_core
   bank_cfg_array_t                           store_cfg;
   bank_cfg_array_t                           cfg_last_q;
   logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
+  logic            [BANKS-1:0][CYCLES_W-1:0] window_cycles;
 
   always_ff @(posedge clk_i) begin
     cfg_last_q <= free_cfg_i;
@@ -127,8 +162,13 @@ module imb_formal_core
 
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      store_cfg[bank] = FIXED_CODE ? TEST_CODE : free_cfg_i[bank];
+      if (FIXED_CODE) begin
+        store_cfg[bank] = (bank == 1) ? TEST_CODE_SLIDING : TEST_CODE;
+      end else begin
+        store_cfg[bank] = free_cfg_i[bank];
+      end
       store_job_cycles[bank] = job_bound(store_cfg[bank]);
+      window_cycles[bank] = window_bound(store_cfg[bank]);
     end
   end
 
@@ -145,6 +185,7 @@ module imb_formal_core
   // unit under proof with the confidence unit as its partner
   logic                         core_ingest_desc_ready;
   window_event_t                core_ingest_release;
+  carry_write_t                 core_ingest_carry;
   logic          [CYCLES_W-1:0] core_ingest_remaining;
   table_req_t                   core_store_llr_req;
   conf_start_t                  core_conf_start;
@@ -154,6 +195,7 @@ module imb_formal_core
   core_token_t                  core_decision_token;
   logic                         core_decision_token_valid;
   logic                         core_regfile_busy;
+  logic                         core_stats_window;
   table_req_t                   conf_store_support_req;
 
   imb_core u_core (
@@ -165,6 +207,7 @@ module imb_formal_core
       .core_ingest_desc_ready_o   (core_ingest_desc_ready),
       .ingest_core_syndrome_i     (ingest_core_syndrome_i),
       .core_ingest_release_o      (core_ingest_release),
+      .core_ingest_carry_o        (core_ingest_carry),
       .core_ingest_remaining_o    (core_ingest_remaining),
       .store_job_cycles_i         (store_job_cycles),
       .core_store_llr_req_o       (core_store_llr_req),
@@ -177,7 +220,8 @@ module imb_formal_core
       .core_decision_token_o      (core_decision_token),
       .core_decision_token_valid_o(core_decision_token_valid),
       .decision_core_token_ready_i(decision_core_token_ready_i),
-      .core_regfile_busy_o        (core_regfile_busy)
+      .core_regfile_busy_o        (core_regfile_busy),
+      .core_stats_window_o        (core_stats_window)
   );
 
   imb_confidence u_confidence (
@@ -194,9 +238,11 @@ module imb_formal_core
   // handshakes
   logic desc_take;
   logic token_take;
+  logic window_release;
 
-  assign desc_take  = ingest_core_desc_valid_i && core_ingest_desc_ready;
+  assign desc_take = ingest_core_desc_valid_i && core_ingest_desc_ready;
   assign token_take = core_decision_token_valid && decision_core_token_ready_i;
+  assign window_release = core_ingest_release.valid;
 
   always_comb begin
     if (READY_ALWAYS) begin
@@ -226,28 +272,71 @@ module imb_formal_core
   end
 
   // windows filled alternately, at most two held
-  logic [ HELD_W-1:0] held_q;
-  logic               next_window_q;
-  logic [WINDOWS-1:0] window_used_q;
+  // A window is held from the take of its descriptor to its release, which is
+  // the token handshake of a job or final window and the finish of a middle one.
+  logic [       HELD_W-1:0] held_q;
+  logic                     next_window_q;
+  logic [      WINDOWS-1:0] window_used_q;
+  logic [      WINDOWS-1:0] window_middle_q;
+  logic                     attempt_open_q;
+  logic                     decode_window_q;
+  logic                     decode_middle_q;
+  logic                     decode_bank_q;
+  logic [CARRY_COUNT_W-1:0] carry_count_q;
+  logic                     conf_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_q <= '0;
       next_window_q <= 1'b0;
       window_used_q <= '0;
+      window_middle_q <= '0;
+      attempt_open_q <= 1'b0;
     end else begin
-      held_q <= held_q + HELD_W'(desc_take) - HELD_W'(token_take);
+      held_q <= held_q + HELD_W'(desc_take) - HELD_W'(window_release);
       if (desc_take) begin
         next_window_q <= !next_window_q;
+        attempt_open_q <= ingest_core_desc_i.middle;
       end
       for (int window = 0; window < WINDOWS; window++) begin
         if (desc_take && (ingest_core_desc_i.window == WIN_W'(window))) begin
           window_used_q[window] <= 1'b1;
-        end else if (core_ingest_release.valid
-                     && (core_ingest_release.window == WIN_W'(window))) begin
+          window_middle_q[window] <= ingest_core_desc_i.middle;
+        end else if (window_release && (core_ingest_release.window == WIN_W'(window))) begin
           window_used_q[window] <= 1'b0;
+          window_middle_q[window] <= 1'b0;
         end
       end
+    end
+  end
+
+  // descriptor in the decoder and its carry rows
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_window_q <= 1'b0;
+      decode_middle_q <= 1'b0;
+      decode_bank_q <= 1'b0;
+      carry_count_q <= '0;
+    end else if (desc_take) begin
+      decode_window_q <= ingest_core_desc_i.window;
+      decode_middle_q <= ingest_core_desc_i.middle;
+      decode_bank_q <= ingest_core_desc_i.bank;
+      carry_count_q <= '0;
+    end else if (core_ingest_carry.valid) begin
+      carry_count_q <= carry_count_q + 1'b1;
+    end
+  end
+
+  // confidence pass of the window in the decoder, started and not yet returned
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conf_open_q <= 1'b0;
+    end else if (desc_take) begin
+      conf_open_q <= 1'b0;
+    end else if (core_conf_start.valid) begin
+      conf_open_q <= 1'b1;
+    end else if (conf_core_result.valid) begin
+      conf_open_q <= 1'b0;
     end
   end
 
@@ -272,6 +361,24 @@ module imb_formal_core
     if (ingest_core_desc_valid_i) begin
       assume (held_q < HELD_W'(WINDOWS));
       assume (ingest_core_desc_i.window == (next_window_q ^ window_first));
+    end
+  end
+
+  // A middle window, and the final window of an attempt of more than one,
+  // is handed over only once the other buffer is free.
+  always_comb begin
+    if (ingest_core_desc_valid_i) begin
+      if (!SLIDING) begin
+        assume (!ingest_core_desc_i.middle);
+      end
+      if (ingest_core_desc_i.middle) begin
+        assume (store_cfg[ingest_core_desc_i.bank].sliding.enable);
+        assume (!ingest_core_desc_i.frame_error);
+        assume (ingest_core_desc_i.outcome == '0);
+      end
+      if (ingest_core_desc_i.middle || (attempt_open_q && !ingest_core_desc_i.frame_error)) begin
+        assume (held_q == '0);
+      end
     end
   end
 
@@ -363,6 +470,7 @@ module imb_formal_core
   logic      [HELD_W-1:0] watch_ahead_q;
   job_desc_t              watch_desc_q;
   logic      [ AGE_W-1:0] watch_age_q;
+  logic                   watch_after_middle_q;
   logic                   watch_start;
   logic                   watch_live;
   logic      [HELD_W-1:0] watch_ahead;
@@ -375,7 +483,7 @@ module imb_formal_core
   assign watch_live = watch_armed_q || watch_start;
   assign watch_ahead = watch_armed_q ? watch_ahead_q : held_q;
   assign watch_desc = watch_armed_q ? watch_desc_q : ingest_core_desc_i;
-  assign watch_hit = watch_live && token_take && (watch_ahead == '0);
+  assign watch_hit = watch_live && window_release && (watch_ahead == '0);
   assign watch_age = watch_armed_q ? watch_age_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -385,6 +493,7 @@ module imb_formal_core
       watch_ahead_q <= '0;
       watch_desc_q  <= '0;
       watch_age_q   <= '0;
+      watch_after_middle_q <= 1'b0;
     end else begin
       if (watch_hit) begin
         watch_armed_q <= 1'b0;
@@ -393,9 +502,9 @@ module imb_formal_core
         watch_armed_q <= 1'b1;
       end
       if (watch_live) begin
-        watch_ahead_q <= watch_ahead - HELD_W'(token_take);
-        // time waiting behind an earlier token does not count
-        if (token_take) begin
+        watch_ahead_q <= watch_ahead - HELD_W'(window_release);
+        // time waiting behind an earlier window does not count
+        if (window_release) begin
           watch_age_q <= '0;
         end else if (watch_age != '1) begin
           watch_age_q <= watch_age + 1'b1;
@@ -403,42 +512,105 @@ module imb_formal_core
       end
       if (watch_start) begin
         watch_desc_q <= ingest_core_desc_i;
+        watch_after_middle_q <= attempt_open_q;
       end
     end
   end
 
   // properties
   if (PROPERTY == PROPERTY_ORDER) begin : g_order
-    logic [AGE_W-1:0]    stall_q;
-    logic [CYCLES_W-1:0] progress_bound;
+    logic             [       AGE_W-1:0] stall_q;
+    logic             [    CYCLES_W-1:0] progress_bound;
+    logic             [BANKS-1:0][CYCLES_W-1:0] bank_bound;
+    bank_cfg_t                           decode_cfg;
+    logic             [      NB_MAX-1:0] decode_columns;
+    lane_mask_t                          decode_lanes;
+    logic             [      NB_MAX-1:0] col_mask_expected;
+    logic                                release_middle;
 
-    assign progress_bound = (store_job_cycles[0] > store_job_cycles[1])
-                          ? store_job_cycles[0] : store_job_cycles[1];
+    always_comb begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_bound[bank] = (window_cycles[bank] > store_job_cycles[bank])
+                         ? window_cycles[bank] : store_job_cycles[bank];
+      end
+    end
+
+    assign progress_bound = (bank_bound[0] > bank_bound[1]) ? bank_bound[0] : bank_bound[1];
+    assign decode_cfg = store_cfg[decode_bank_q];
+    assign col_mask_expected = decode_middle_q ? decode_cfg.sliding.commit_mask : '1;
+    assign release_middle = window_release && window_middle_q[core_ingest_release.window];
+
+    always_comb begin
+      for (int col = 0; col < NB_MAX; col++) begin
+        decode_columns[col] = (NB_W'(col) < decode_cfg.geometry.nb);
+      end
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        decode_lanes[lane] = (Z_W'(lane) < decode_cfg.geometry.z);
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         stall_q <= '0;
-      end else if (((held_q != '0) || ingest_core_desc_valid_i) && !core_decision_token_valid) begin
+      end else if (((held_q != '0) || ingest_core_desc_valid_i) && !core_decision_token_valid
+                   && !window_release) begin
         stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
       end else begin
         stall_q <= '0;
       end
     end
 
+    // releases and tokens in descriptor order, a token for every window but a middle one
     always_comb begin
       if (rst_ni) begin
-        assert (!token_take || (held_q != '0) || desc_take);
-        assert (!watch_hit || (core_decision_token.tag == watch_desc.tag));
-        assert (!watch_hit || (core_decision_token.outcome == watch_desc.outcome));
-        assert (!watch_hit || (core_decision_token.bank == watch_desc.bank));
-        assert (!watch_hit || (core_decision_token.window == watch_desc.window));
-        assert (!watch_hit || ((core_decision_token.status == STATUS_FRAME_ERROR)
-                               == watch_desc.frame_error));
-        assert (core_ingest_release.valid == token_take);
-        assert (!token_take || (core_ingest_release.window == core_decision_token.window));
+        assert (!window_release || (held_q != '0));
+        assert (!token_take || (window_release
+                                && (core_ingest_release.window == core_decision_token.window)));
+        assert (!window_release || (token_take == !window_middle_q[core_ingest_release.window]));
+        assert (!watch_hit || (core_ingest_release.window == watch_desc.window));
+        assert (!watch_hit || (token_take == !watch_desc.middle));
+        assert (!(watch_hit && token_take) || (core_decision_token.tag == watch_desc.tag));
+        assert (!(watch_hit && token_take) || (core_decision_token.outcome == watch_desc.outcome));
+        assert (!(watch_hit && token_take) || (core_decision_token.bank == watch_desc.bank));
+        assert (!(watch_hit && token_take) || (core_decision_token.window == watch_desc.window));
+        assert (!(watch_hit && token_take) || ((core_decision_token.status == STATUS_FRAME_ERROR)
+                                               == watch_desc.frame_error));
         assert (!token_wait_q || (core_decision_token_valid
                                   && (core_decision_token == token_last_q)));
         assert (!PROGRESS || (CYCLES_W'(stall_q) <= progress_bound));
+      end
+    end
+
+    // a middle window is finished before the next descriptor is taken
+    always_comb begin
+      if (rst_ni) begin
+        assert (!desc_take || (window_middle_q == '0));
+      end
+    end
+
+    // carry rows of a middle window, in order, into the other buffer, before its release
+    always_comb begin
+      if (rst_ni) begin
+        assert (!core_ingest_carry.valid || (window_middle_q[decode_window_q]
+                                             && (core_ingest_carry.window != decode_window_q)));
+        assert (!core_ingest_carry.valid
+                || ((MB_W'(core_ingest_carry.row) == carry_count_q)
+                    && (carry_count_q < carry_rows(decode_cfg))));
+        assert (!core_ingest_carry.valid
+                || ((core_ingest_carry.data & ~decode_lanes) == '0));
+        assert (!release_middle
+                || ((carry_count_q + CARRY_COUNT_W'(core_ingest_carry.valid))
+                    == carry_rows(decode_cfg)));
+        // the result of its confidence pass is in before the buffer goes
+        assert (!release_middle || !conf_open_q);
+      end
+    end
+
+    // confidence pass over the committed block-columns of a middle window
+    always_comb begin
+      if (rst_ni) begin
+        assert (!core_conf_start.valid
+                || (((core_conf_start.col_mask ^ col_mask_expected) & decode_columns) == '0));
       end
     end
 
@@ -446,6 +618,9 @@ module imb_formal_core
       if (rst_ni) begin
         cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
                && core_decision_token.converged && (core_decision_token.iterations != '0));
+        cover (watch_hit && watch_desc.middle && (carry_rows(decode_cfg) == CARRY_COUNT_W'(2)));
+        cover (watch_hit && token_take && watch_after_middle_q
+               && (core_decision_token.status == STATUS_DECODED));
       end
     end
   end
@@ -502,9 +677,14 @@ module imb_formal_core
   end
 
   if (PROPERTY == PROPERTY_LATENCY) begin : g_latency
+    logic [CYCLES_W-1:0] watch_bound;
+
+    assign watch_bound = watch_desc.middle ? window_cycles[watch_desc.bank]
+                                           : store_job_cycles[watch_desc.bank];
+
     always_comb begin
       if (rst_ni) begin
-        assert (!watch_live || (CYCLES_W'(watch_age) <= store_job_cycles[watch_desc.bank]));
+        assert (!watch_live || (CYCLES_W'(watch_age) <= watch_bound));
       end
     end
 
@@ -512,6 +692,9 @@ module imb_formal_core
       if (rst_ni) begin
         cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
                && !core_decision_token.converged);
+        cover (watch_hit && watch_desc.middle);
+        cover (watch_hit && !watch_desc.middle && watch_after_middle_q
+               && (core_decision_token.status == STATUS_DECODED));
       end
     end
   end
@@ -546,6 +729,9 @@ module imb_formal_core
       if (rst_ni) begin
         assert (!core_idle || (pipe_empty && !u_core.init_wr_valid_q && !u_core.conf_start_q.valid
                                && !core_decision_token_valid));
+        // and no carry sweep or carry write of a middle window
+        assert (!core_idle || (!u_core.carry_s2_q && !u_core.u_carry.pending_q
+                               && !core_ingest_carry.valid));
         // posterior held from the verdict to the token
         assert (!core_hold || ((u_core.u_posterior.post_we & code_columns) == '0));
         // a pass abandoned by a timeout never ends as the next pass starts

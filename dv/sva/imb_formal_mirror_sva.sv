@@ -114,6 +114,7 @@ module imb_formal_core_mirror_sva
     input logic                                         core_ingest_desc_ready_o,
     input window_syndrome_t [WINDOWS-1:0]               ingest_core_syndrome_i,
     input window_event_t                                core_ingest_release_o,
+    input carry_write_t                                 core_ingest_carry_o,
     input logic             [  BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
     input core_token_t                                  core_decision_token_o,
     input logic                                         core_decision_token_valid_o,
@@ -129,6 +130,7 @@ module imb_formal_core_mirror_sva
     input logic                                         cn_valid_s3,
     input logic                                         cn_valid_s4,
     input logic                                         verdict_valid,
+    input logic                                         carry_busy,
     input logic                                         init_wr_valid_q,
     input logic                                         core_hold,
     input logic             [ NB_MAX-1:0]               post_we,
@@ -141,24 +143,41 @@ module imb_formal_core_mirror_sva
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned HELD_W = QUEUE_W + 1;
   localparam int unsigned AGE_W = CYCLES_W + 1;
+  localparam int unsigned CARRY_COUNT_W = MB_W;
+  // the slice and the descriptor queue lie between the port and the core
+  localparam int unsigned HANDOFF_CYCLES = 2;
 
-  logic                    desc_take;
-  logic                    token_take;
-  logic                    token_first;
-  logic                    token_shown_q;
-  job_desc_t               queue_q       [QUEUE_DEPTH];
-  logic      [QUEUE_W-1:0] head_q;
-  logic      [QUEUE_W-1:0] tail_q;
-  logic      [ HELD_W-1:0] held_q;
-  logic      [  AGE_W-1:0] age_q;
-  job_desc_t               oldest;
-  logic                    oldest_live;
+  logic                          desc_take;
+  logic                          token_take;
+  logic                          window_release;
+  logic                          token_first;
+  logic                          token_shown_q;
+  job_desc_t                     queue_q        [QUEUE_DEPTH];
+  logic      [      QUEUE_W-1:0] head_q;
+  logic      [      QUEUE_W-1:0] tail_q;
+  logic      [       HELD_W-1:0] held_q;
+  logic      [        AGE_W-1:0] age_q;
+  job_desc_t                     oldest;
+  logic                          oldest_live;
+  logic      [     CYCLES_W-1:0] oldest_bound;
+  logic      [      WINDOWS-1:0] window_middle_q;
+  logic                          decode_window_q;
+  logic                          decode_middle_q;
+  logic                          decode_bank_q;
+  logic      [CARRY_COUNT_W-1:0] carry_count_q;
+  logic                          conf_open_q;
+  bank_cfg_t                     decode_cfg;
+  logic      [CARRY_COUNT_W-1:0] decode_carry_rows;
+  lane_mask_t                    decode_lanes;
+  logic      [       NB_MAX-1:0] decode_columns;
+  logic      [       NB_MAX-1:0] col_mask_expected;
 
-  assign desc_take   = ingest_core_desc_valid_i && core_ingest_desc_ready_o;
-  assign token_take  = core_decision_token_valid_o && decision_core_token_ready_i;
+  assign desc_take = ingest_core_desc_valid_i && core_ingest_desc_ready_o;
+  assign token_take = core_decision_token_valid_o && decision_core_token_ready_i;
+  assign window_release = core_ingest_release_o.valid;
   assign token_first = core_decision_token_valid_o && !token_shown_q;
 
-  // descriptors taken and not yet returned
+  // descriptors taken and not yet released
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q <= '0;
@@ -169,10 +188,10 @@ module imb_formal_core_mirror_sva
       if (desc_take) begin
         tail_q <= tail_q + 1'b1;
       end
-      if (token_take && (held_q != '0)) begin
+      if (window_release && (held_q != '0)) begin
         head_q <= head_q + 1'b1;
       end
-      held_q <= held_q + HELD_W'(desc_take) - HELD_W'(token_take && (held_q != '0));
+      held_q <= held_q + HELD_W'(desc_take) - HELD_W'(window_release && (held_q != '0));
       token_shown_q <= core_decision_token_valid_o && !decision_core_token_ready_i;
     end
   end
@@ -183,14 +202,77 @@ module imb_formal_core_mirror_sva
     end
   end
 
-  // age of the oldest job, from its hand-off or the previous token, while no token waits
+  // middle windows held, and the descriptor in the decoder
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_middle_q <= '0;
+    end else begin
+      for (int window = 0; window < WINDOWS; window++) begin
+        if (desc_take && (ingest_core_desc_i.window == WIN_W'(window))) begin
+          window_middle_q[window] <= ingest_core_desc_i.middle;
+        end else if (window_release && (core_ingest_release_o.window == WIN_W'(window))) begin
+          window_middle_q[window] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decode_window_q <= 1'b0;
+      decode_middle_q <= 1'b0;
+      decode_bank_q <= 1'b0;
+      carry_count_q <= '0;
+    end else if (desc_take) begin
+      decode_window_q <= ingest_core_desc_i.window;
+      decode_middle_q <= ingest_core_desc_i.middle;
+      decode_bank_q <= ingest_core_desc_i.bank;
+      carry_count_q <= '0;
+    end else if (core_ingest_carry_o.valid) begin
+      carry_count_q <= carry_count_q + 1'b1;
+    end
+  end
+
+  // confidence pass of the window in the decoder, started and not yet returned
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      conf_open_q <= 1'b0;
+    end else if (desc_take) begin
+      conf_open_q <= 1'b0;
+    end else if (core_conf_start_o.valid) begin
+      conf_open_q <= 1'b1;
+    end else if (conf_core_result_i.valid) begin
+      conf_open_q <= 1'b0;
+    end
+  end
+
+  assign decode_cfg = store_cfg_i[decode_bank_q];
+  assign decode_carry_rows = CARRY_COUNT_W'(int'(decode_cfg.geometry.mb)
+      - int'(decode_cfg.sliding.commit_rounds) * int'(decode_cfg.geometry.beats_per_round));
+  assign col_mask_expected = decode_middle_q ? decode_cfg.sliding.commit_mask : '1;
+
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      decode_lanes[lane] = (Z_W'(lane) < decode_cfg.geometry.z);
+    end
+    for (int col = 0; col < NB_MAX; col++) begin
+      decode_columns[col] = (NB_W'(col) < decode_cfg.geometry.nb);
+    end
+  end
+
+  // age of the oldest window, from its hand-off or the previous release, while no token waits
   assign oldest_live = (held_q != '0) || ingest_core_desc_valid_i;
   assign oldest = (held_q != '0) ? queue_q[head_q] : ingest_core_desc_i;
+  assign oldest_bound = oldest.middle
+                      ? store_job_cycles_i[oldest.bank]
+                        + CYCLES_W'(store_cfg_i[oldest.bank].geometry.mb)
+                        + CYCLES_W'(PIPE_DEPTH - HANDOFF_CYCLES)
+                      : store_job_cycles_i[oldest.bank];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       age_q <= '0;
-    end else if (token_take || !oldest_live) begin
+    end else if (window_release || !oldest_live) begin
       age_q <= '0;
     end else if (!core_decision_token_valid_o && (age_q != '1)) begin
       age_q <= age_q + 1'b1;
@@ -228,9 +310,15 @@ module imb_formal_core_mirror_sva
     end
   end
 
-  // every descriptor yields one token, in order, for its window
-  a_no_token_without_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) token_take |-> (held_q != '0));
+  // every descriptor is released once, in order, and all but a middle window yield a token
+  a_no_release_without_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) window_release |-> (held_q != '0));
+
+  a_release_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_release && (held_q != '0)
+    |-> (core_ingest_release_o.window == queue_q[head_q].window)
+        && (token_take == !queue_q[head_q].middle));
 
   a_token_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -244,18 +332,48 @@ module imb_formal_core_mirror_sva
 
   a_release_with_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_ingest_release_o.valid == token_take);
-
-  a_release_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    token_take |-> (core_ingest_release_o.window == core_decision_token_o.window));
+    token_take |-> window_release && (core_ingest_release_o.window == core_decision_token_o.window));
 
   a_token_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_decision_token_valid_o && !decision_core_token_ready_i
     |=> core_decision_token_valid_o && $stable(
       core_decision_token_o
-  ));
+    ));
+
+  // a middle window is finished before the next descriptor is taken
+  a_middle_finished :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) desc_take |-> (window_middle_q == '0));
+
+  // carry of a middle window, in order, into the other buffer, before its release
+  a_carry_other_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_carry_o.valid
+    |-> window_middle_q[decode_window_q] && (core_ingest_carry_o.window != decode_window_q));
+
+  a_carry_row_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_carry_o.valid
+    |-> (MB_W'(core_ingest_carry_o.row) == carry_count_q) && (carry_count_q < decode_carry_rows));
+
+  a_carry_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_ingest_carry_o.valid |-> ((core_ingest_carry_o.data & ~decode_lanes) == '0));
+
+  a_carry_before_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_release && window_middle_q[core_ingest_release_o.window]
+    |-> (carry_count_q + CARRY_COUNT_W'(core_ingest_carry_o.valid)) == decode_carry_rows);
+
+  a_middle_conf_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_release && window_middle_q[core_ingest_release_o.window] |-> !conf_open_q);
+
+  // confidence pass over the committed block-columns of a middle window
+  a_conf_col_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_conf_start_o.valid
+    |-> (((core_conf_start_o.col_mask ^ col_mask_expected) & decode_columns) == '0));
 
   // converged only when the hard decision reproduces the syndrome
   a_converged_syndrome :
@@ -263,11 +381,10 @@ module imb_formal_core_mirror_sva
     token_first && (core_decision_token_o.status == STATUS_DECODED)
     && core_decision_token_o.converged |-> syndrome_match);
 
-  // latency bound of the oldest job
+  // latency bound of the oldest window: job time, or window time less the hand-off
   a_latency_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    oldest_live && !core_decision_token_valid_o
-    |-> (age_q <= AGE_W'(store_job_cycles_i[oldest.bank])));
+    oldest_live && !core_decision_token_valid_o |-> (age_q <= AGE_W'(oldest_bound)));
 
   // an idle core holds nothing of its last job but data
   a_idle_empty :
@@ -275,7 +392,8 @@ module imb_formal_core_mirror_sva
     core_idle
     |-> sched_idle && !sched_history_valid && !sched_core_valid_s1 && !valid_s2_q && !valid_s3_q
         && !valid_s4_q && !cn_valid_s3 && !cn_valid_s4 && !verdict_valid && !init_wr_valid_q
-        && !core_conf_start_o.valid && !core_decision_token_valid_o);
+        && !core_conf_start_o.valid && !core_decision_token_valid_o && !carry_busy
+        && !core_ingest_carry_o.valid);
 
   // posterior held from the verdict to the token
   logic [NB_MAX-1:0] code_columns;
@@ -380,6 +498,7 @@ bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
     .cn_valid_s3(u_cn_array.cn_valid_s3_q),
     .cn_valid_s4(u_cn_array.cn_valid_s4_q),
     .verdict_valid(u_convergence.verdict_valid_q),
+    .carry_busy(carry_s2_q || u_carry.pending_q),
     .core_hold((state_q == CORE_FINISH) || ((state_q == CORE_TOKEN) && (token_q.status == STATUS_DECODED))),
     .post_we(u_posterior.post_we),
     .job_nb(job_cfg_q.geometry.nb)

@@ -1,0 +1,23 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang -DIMB_SMALL imb_pkg.sv imb_fifo.sv imb_ingest_slice.sv imb_ingest.sv imb_formal_ingest.sv --top imb_formal_ingest
+prep -top imb_formal_ingest
+
+[files]
+rtl/imb_pkg.sv
+rtl/imb_fifo.sv
+rtl/imb_ingest_slice.sv
+rtl/imb_ingest.sv
+dv/formal/imb_formal_ingest.sv
