@@ -32,7 +32,7 @@ PLAN = [
 EXTRA = [("bb90_r2", (0.01, 0.02, 0.03), 8)]
 
 # sliding-window mode: code, physical error rates, threshold, C, k (attempts of W + k C rounds)
-SLIDING_PLAN = [("toric4x6_r4", (0.015, 0.02, 0.025), 8, 2, 3)]
+SLIDING_PLAN = [("toric4x6_r4", (0.015, 0.02, 0.025), 6, 2, 3)]
 # reported only: attempts of four rounds in windows of W = 2 or 3, against the four rounds as one window
 ONE_WINDOW_PLAN = [("toric4x6_r2", 1, 2, "toric4x6_r4"), ("toric4x6_r3", 1, 1, "toric4x6_r4")]
 
