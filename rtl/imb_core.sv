@@ -116,6 +116,7 @@ module imb_core
   logic        [          SLOTS-1:0][  COL_W-1:0] core_post_read_col_s1;
   logic        [          SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s1;
   lane_mask_t                                     syndrome_s1;
+  lane_mask_t  [       2**ROW_W-1:0]              window_rows_s1;
   post_word_t  [          SLOTS-1:0]              post_core_read_word_s1;
 
   // stage 2
@@ -453,7 +454,9 @@ module imb_core
   );
 
   // stage 1, slot row from the issue register
-  assign syndrome_s1 = ingest_core_syndrome_i[job_q.window][sched_core_layer_s1];
+  // padded to a power of two, so a layer index never reads past the window
+  assign window_rows_s1 = $bits(window_rows_s1)'(ingest_core_syndrome_i[job_q.window]);
+  assign syndrome_s1 = window_rows_s1[sched_core_layer_s1];
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_s1
     assign core_post_read_col_s1[slot] = sched_core_row_s1[slot].col;

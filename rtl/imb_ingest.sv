@@ -104,6 +104,7 @@ module imb_ingest
   logic                                            take_carry_zero;
   window_syndrome_t [     WINDOWS-1:0]             window_q;
   lane_mask_t                                      raw_q              [MB_MAX];
+  lane_mask_t       [    2**ROW_W-1:0]             raw_padded;
 
   beat_user_t                                      beat_user;
   logic                                            beat_bank;
@@ -230,7 +231,15 @@ module imb_ingest
 
   // detector formation
   assign beat_raw = slice_ingest_beat.lanes & beat_lanes;
-  assign beat_detector = count_beat.first_round ? beat_raw : (beat_raw ^ raw_q[count_beat.position]);
+  // padded to a power of two, so a position never reads past the rows
+  always_comb begin
+    raw_padded = '0;
+    for (int row = 0; row < MB_MAX; row++) begin
+      raw_padded[row] = raw_q[row];
+    end
+  end
+
+  assign beat_detector = count_beat.first_round ? beat_raw : (beat_raw ^ raw_padded[count_beat.position]);
   assign beat_detector_zero = (beat_detector == '0);
 
   // position in the window
