@@ -295,7 +295,12 @@ session holds the requested number of decided jobs. Each code is drawn as follow
        are cleared.
    * - priors
      - a channel value of 4 to 40 with a jitter of 3, uniform over -128 to 127, mostly large with some 127 and -128, or
-       0 to 8. Three codes in ten also get a single -128 or 127.
+       0 to 8. Three codes in ten also get a single -128 or 127, and three in ten a -128 in a lane of a block-column
+       that a slot names, and a session fails if no decided job loads one.
+   * - sliding-window mode
+     - about two codes in five (always the first code of a session): the enable, C from 1 to ROUNDS - 1, a commit
+       mask that holds every block-column of the committed rows and random other bits, attempts of k = 0 to 6 later
+       windows, and refused copies that break rule 8 (ROUNDS of 1, C of 0 or ROUNDS, a committed column missing)
    * - normalization, iteration cap
      - 1 to 16, or one of 10, 12, 13, 14 and 16; cap 1 to 32, weighted toward 1 to 4, 31 and 32
    * - logicals and supports
@@ -309,6 +314,10 @@ session holds the requested number of decided jobs. Each code is drawn as follow
      - independent column errors with 0 to 6 expected errors, or at a physical error rate of 0.05 or 0.2 in one job of
        ten. The raw outcome is the clean outcome of the predicted correction, that word with one bit flipped, or a
        random word.
+
+A prior of -128 had reached the decoder in every CI seed before, but the branch of the posterior unit that loads it
+as -127 was never hit, because the decoder core clamped the prior on its way to that unit as well. The clamp in the
+core was removed, so the posterior unit's clamp is the only one.
 
 Every drawn code is checked against the commit rules of the interface specification by a function written from the
 rule table and by the model's own check, and both must find it legal. In one code of four the session then writes a
