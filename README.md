@@ -2,8 +2,9 @@
 
 Imandra-BPD is a bounded-latency syndrome decoder and magic-state acceptance controller for one distillation factory.
 It runs layered normalized min-sum belief propagation on run-time loaded quasi-cyclic codes of up to 512 checks and
-1,536 columns for up to 32 iterations, and for every syndrome window it issues an accept or reject decision with a
-logical Pauli-frame correction, a convergence flag, an iteration count and a confidence metric.
+1,536 columns for up to 32 iterations, and for every distillation attempt it issues an accept or reject decision with
+a logical Pauli-frame correction, a convergence flag, an iteration count and a confidence metric. An attempt is
+decoded as one syndrome window or, in sliding-window mode, as a chain of overlapping windows with one decision.
 
 ```
  s_axis --> input slice --> ingest --> window 0/1 -----+            +--> decision --> out FIFO --> m_axis
@@ -34,8 +35,14 @@ logical Pauli-frame correction, a convergence flag, an iteration count and a con
   cap, and a confidence pass over up to 16 logical supports.
 - Accept rule on the corrected distillation outcomes, convergence and a confidence threshold, in-order decisions
   with a per-window deadline, and an admission rule that keeps the latency bound after output backpressure.
-- Statistics counters and a 16-bin confidence histogram with atomic snapshot, interrupts, and a C register header
-  (sw/imb_regs.h).
+- Sliding-window mode, per configuration bank: an attempt of W + k C rounds is decoded as k + 1 windows of the loaded
+  code of W rounds that step by C rounds. The decoder carries the committed part of each middle window's correction
+  into the retained detector rows of the next window while its new rounds arrive, and one decision combines the
+  windows (correction XOR, least confidence, converged AND, largest iteration count). Commit checks for W, C and the
+  commit column mask, a round-index rule that never repeats index 0 within an attempt, and an overrun flag, counter
+  and interrupt for windows that arrive faster than the decoder.
+- Statistics counters, window and overrun counters and a 16-bin confidence histogram with atomic snapshot,
+  interrupts, and a C register header (sw/imb_regs.h).
 
 The interface is specified in doc/interface.rst and the microarchitecture in doc/architecture.rst.
 
@@ -50,6 +57,19 @@ with its equivalence proof and gate-level replay. The known-issues list (dv/know
 corruption, hang or unbuilt feature. What it holds are test gaps, figures measured on loaded machines, the one
 register-to-register path of the full build that stays 0.04 ns short of the 1.5 ns aim, and steps that were not run
 (layout of the full build, KLayout DRC and LVS, IR drop and SDF-timed gate-level simulation), each with its reason.
+
+## Since release 1.0
+
+The sliding-window mode is added as specified in the interface specification (Sliding-window mode), with its model,
+tests, proofs and planted faults. With the sliding enable clear the block behaves as release 1.0, except for the
+changes below, which the specification states:
+
+- The ID register reads 0x494D4202.
+- The statistics register the decision event once, so a decision counts one cycle after it leaves on m_axis.
+- Commit rules 3 and 4 are specified for block-rows below MB only, which is what the design already checked.
+- The design no longer reads past the end of an array, and the routed-netlist equivalence proof no longer takes an
+  unknown value of the RTL as a free match.
+- The layout is timed with the kit's standard-cell Liberty files, the same that synthesis reads.
 
 ## Measured results
 
