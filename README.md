@@ -78,11 +78,11 @@ changes below, which the specification states:
 | Worst-case decision latency at full size, 32 iterations, jobs every 512 cycles | 448 cycles | 319 cycles | `make test` (test `latency`) |
 | Job period with ingest overlapping decode, 8-round jobs | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `throughput`) |
 | Iteration length at full size | 12 cycles | 8 cycles | `make test` (test `latency`) |
-| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 1.46 ns to spare | `make synth` |
-| Worst register-to-register path, full size, synthesis estimate | 64 MHz | 1.46 ns to spare (`u_core.layer_s2_q` to the check-node minimum groups) | `make synth` |
-| Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 1.52 ns (`paddr_i` to the LLR table copy) and 4.89 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 1.07 ns to spare | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate | 64 MHz | 1.13 ns to spare (`u_core.layer_s2_q` to the check-node minimum groups) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 1.07 ns (`paddr_i` to the LLR table copy) and 4.79 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
-| Cells and area at full size | none stated | 1,088,388 cells, 56,072 registers, 13.99 mm2 | `make synth` |
+| Cells and area at full size | none stated | 1,093,704 cells, 56,586 registers, 14.12 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.8% and 98.6% on the full-size build alone | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 294,333 cells, 19,151 registers, 6 SRAM macros | `make pnr` |
