@@ -544,13 +544,15 @@ own mapping of arrays over 4,096 bits. The target runs these steps in order and 
    fails if recovery and removal checks were off at the final timing (they are off only up to global placement,
    because the reset net is buffered after it).
 #. The equivalence checker proves the routed netlist equal to the RTL of the layout build, with the six macros
-   compared at their pins. Only a proof passes. The checker treats an x of the RTL as a free value.
+   compared at their pins. Only a proof passes. An x of the RTL must be matched by the netlist for every value it
+   can take, so no unknown value of the RTL counts as a match.
 #. The top-level test ``replay_random_hgp`` (the hgp16 code, MB = 8, NB = 24, Z = 16, 50 decisions with real
    decoding) runs in the event-driven simulator on the synthesized and on the routed netlist, with the kit's cell
    and SRAM models, from an unknown state. The port checker of the testbench fails the test if any control output
    (``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``, ``m_axis_tlast_o``) is x or z
    in any cycle after reset.
 
-Every step passed in the last run, on the RTL of commit cdd6725, and its figures are given in the results table of
-the README. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF timing were not run.
+Every step passed in the last run, on the RTL with the sliding-window mode, and its figures are given in the results
+table of the README. The layout is timed with the kit's standard-cell Liberty files (``SLOW_LIB_FILES`` and
+``FAST_LIB_FILES`` in syn/layout/config.mk), the same files that synthesis and the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF timing were not run.
 Open points are kept in dv/known_issues.txt.
