@@ -14,6 +14,8 @@ cover: smtbmc yices
 [script]
 read_slang -DIMB_SMALL imb_pkg.sv imb_fifo.sv imb_ingest_slice.sv imb_ingest.sv imb_formal_ingest.sv --top imb_formal_ingest
 prep -top imb_formal_ingest
+# a counterexample trace cannot name bits of the raw round memory until it is mapped to flops
+memory_map
 
 [files]
 rtl/imb_pkg.sv
