@@ -54,7 +54,7 @@
   (IMB_REG_CFG_SUPPORT_BASE + 128u * (unsigned)(col) + 8u * (unsigned)(logical) + 4u * (unsigned)(half))
 
 /* ID */
-#define IMB_ID_VALUE                0x494D4201u
+#define IMB_ID_VALUE                0x494D4202u
 
 /* CTRL */
 #define IMB_CTRL_ENABLE_SHIFT       0u
