@@ -117,15 +117,17 @@ doc/verification.rst, and the tools that run them, with their versions, in tools
 
 ## Building and testing
 
-The CI entry point is `.ci/run`, which installs the Python packages it needs and then runs
+The CI entry point is `.ci/run`, which installs the Python packages it needs and runs these targets, the
+independent ones side by side (lint, elab and the proofs at once, then, once the vectors are written, the tests,
+coverage and the planted faults), with the parallel jobs of each shared out over the machine's cores:
 
 ```
 make lint elab test coverage
-make -j5 formal
+make formal
 make mutants
 ```
 
-`make lint` runs Verilator with `-Wall` and slang on the full, the layout and the reduced build, `make elab` runs the
+The test command is `make test`. `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
 small-build tests in Verilator, `make coverage` builds the reduced and the full-size design in Verilator, runs the
