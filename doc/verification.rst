@@ -446,8 +446,8 @@ bank with a job in flight never changing, and the unit invariants listed in each
 Planted faults
 --------------
 
-``make mutants`` applies each row of dv/mutants/mutants.tsv (30 one-line faults drawn once with shuf, 15 in control
-logic and 15 in data paths, at least one of each per unit) to a copy of the tree and runs the tests named in its row
+``make mutants`` applies each row of dv/mutants/mutants.tsv (50 one-line faults, the first 30 drawn once with shuf,
+15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree and runs the tests named in its row
 until one fails. These are deliberate test bugs and never part of the design. A build error or a wall-clock time-out
 is no kill. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and every unit is listed.
 
@@ -457,6 +457,18 @@ equivalent to the design by a SymbiYosys miter with k-induction (dv/mutants/equi
 the two core rows at the reduced build only. No row is waived. Two rows first survived and led to test changes: a
 register-read compare that let unknown bits pass (M17), and a deadline expiry that no test reached at the ports
 (M20).
+
+A second draw added 20 rows (M31 to M50, 10 in control logic and 10 in data paths) on the lines that the
+sliding-window mode and the review fixes added or changed, with the sliding replays and tests as their tests
+(``dv/mutants/draw_mutants.py --append --since`` with the release 1.0 commit). Earlier rows kept their text and
+follow their lines. 17 of the new rows were killed. M39 and M47 (the commit-mask rule of the commit check) first
+survived their drawn tests and are caught by ``replay_sliding_commit``, which was added to their rows. M36 (the
+reset value of the per-bank sliding flag in ingest) is proved equivalent by the method below. M32 and M42 are
+equivalent at the ports, but that method cannot prove them, so they are the two waived rows, each with its reason
+in dv/mutants/waivers.tsv. M32 changes a carry-sweep eligibility bit of block-row 0, which is never a carry row
+because rule 8 makes C at least 1. M42 changes the reset value of a confidence pipeline flag that is read only
+together with a valid flag reset to 0, but the next stage copies it without an enable, so the registers of the two
+copies differ for a cycle.
 
 After the ``timeout`` test moved from a forced expiry to port stimulus, rows M10, M20 and M25 were rerun with the
 planted-fault runner and killed, and each row that names ``timeout`` was also run against that test alone. It kills
