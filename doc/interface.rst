@@ -750,8 +750,9 @@ updated. Control, status, interrupt and statistics registers are never locked.
 Each rule is checked on its own, so one refused commit can set several bits. Rules 2 to 5 look at block-rows below
 MB only, so slots of block-rows at or above MB never refuse a commit. The column-weight rule counts every
 block-column named by a valid slot of a block-row below MB, including block-columns at or above NB. Rule 8 is not
-checked with the sliding enable clear, whatever C and the mask hold. Bits of ``CFG_COMMIT_MASK`` at or above NB are
-ignored.
+checked with the sliding enable clear, whatever C and the mask hold. It looks at the block-rows below C x BPR (below
+MB_MAX when that is larger than MB, which rule 1 then refuses), and a slot whose block-column is at or above NB fails
+rule 2 and needs no mask bit. Bits of ``CFG_COMMIT_MASK`` at or above NB are ignored.
 
 Control commands
 ----------------

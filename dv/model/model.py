@@ -178,11 +178,10 @@ class Bank:
     def sliding_legal(self):
         if not (self.rounds >= 2 and 1 <= self.commit_rounds < self.rounds):
             return False
-        # mask bits at and above NB count as clear
-        mask = self.commit_mask & ((1 << self.nb) - 1)
+        # a block-column at or above NB fails rule 2 and needs no mask bit
         for r in range(min(self.commit_rounds * self.bpr, self.build.mb_max)):
             for valid, col, _ in self.slots[r]:
-                if valid and not (mask >> int(col)) & 1:
+                if valid and int(col) < self.nb and not (self.commit_mask >> int(col)) & 1:
                     return False
         return True
 
