@@ -609,4 +609,8 @@ module imb_core_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     token_first && middle_seen_q && (core_decision_token_o.status == STATUS_DECODED));
 
+  c_attempt_expiry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_first && middle_seen_q && (core_decision_token_o.status == STATUS_TIMEOUT));
+
 endmodule
