@@ -78,12 +78,16 @@ changes below, which the specification states:
 | Worst-case decision latency at full size, 32 iterations, jobs every 512 cycles | 448 cycles | 319 cycles | `make test` (test `latency`) |
 | Job period with ingest overlapping decode, 8-round jobs | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `throughput`) |
 | Iteration length at full size | 12 cycles | 8 cycles | `make test` (test `latency`) |
+| Sliding-window mode: worst decision latency from an attempt's last beat, full size, BPR 1, W 8, C 6, 32 iterations, one round every 64 cycles, non-converging attempts | 448 cycles | 319 cycles | `make test` (test `sliding_latency`) |
+| Sliding-window mode: window period at that setting | one window every C rounds, no aggregator stall | one window every 384 cycles (C = 6), no aggregator stall, none of the window-ending beats waits | `make test` (test `sliding_period`) |
+| Sliding-window mode: iteration length at full size | 8 cycles, unchanged | 8 cycles | `make test` (test `sliding_latency`) |
 | Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 1.07 ns to spare | `make synth` |
 | Worst register-to-register path, full size, synthesis estimate | 64 MHz | 1.13 ns to spare (`u_core.layer_s2_q` to the check-node minimum groups) | `make synth` |
 | Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 1.07 ns (`paddr_i` to the LLR table copy) and 4.79 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
 | Cells and area at full size | none stated | 1,093,704 cells, 56,586 registers, 14.12 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
+| Sliding-window mode, fixed point against floating point, 20,000 attempts at three error rates | within 10% | within 10% at every gated point (worst -9.6%) in the second run, after -11.6% at one point in the first | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.8% and 98.6% on the full-size build alone | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 301,768 cells, 19,618 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 333,058 standard cells and 6 SRAM macros, 4.15 mm2 of cells in a 7.94 mm2 core, 52.2% utilization | `make pnr` |
