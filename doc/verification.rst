@@ -491,23 +491,32 @@ lists the assumptions of each harness.
      - every token taken yields exactly one decision beat, in token order, with its tag and status
      - full proof (abc pdr)
    * - ``core_order``
-     - every descriptor yields exactly one token, in order, for its window, and a token follows within the job bound
-     - full proof (abc pdr), the progress task on a fixed test code
+     - every window is released once and in order, every descriptor but a middle window yields exactly one token in
+       order, a middle window is finished (carry rows written in order into the other buffer, confidence result in)
+       before its release and before the next descriptor is taken, and a release follows within the job bound or the
+       window time
+     - full proof (abc pdr), any valid bank with or without the sliding mode, the progress task on a fixed test code
    * - ``store_hold``
      - while a bank has a job bound and not yet released, none of its fields changes and no table row of it is
        written
      - full proof (abc pdr)
    * - ``core_idle``
-     - an idle core holds nothing of its last job but data, and the posterior is not written from the verdict to a
-       decoded token
+     - an idle core holds nothing of its last job or window but data (no carry sweep or carry write either), and the
+       posterior is not written from the verdict to a decoded token or to the end of a middle window
      - full proof (abc pdr)
    * - ``converged``
      - a decoded token with converged set is presented only when the hard decision reproduces the syndrome
      - full proof (abc pdr) on a fixed test code at Z 3, bounded at depth 50 (one whole job) at Z 2 and 4; the full
        proofs at Z 2 and 4 run in ``make formal-extra``, outside CI
    * - ``latency``
-     - a token follows the hand-off within the job bound J with no output backpressure
-     - full proof (abc pdr) on a fixed test code at Z 2, 3 and 4 with an iteration cap of 2
+     - with no output backpressure the token of a job or final window follows within J(b), and a middle window is
+       released within T(b) - 2 cycles, of the later of its hand-off and the previous release
+     - full proof (abc pdr) on a fixed sliding test code at Z 2, 3 and 4 with an iteration cap of 2
+   * - ``ingest_handoff``
+     - descriptors alternate windows, a middle window and a window that follows one are presented only when the
+       decoder holds no window, a middle descriptor is no frame error and has outcome 0, the zero-syndrome flag matches
+       the window, and a window held by the decoder does not change
+     - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode
 
 Every proof passed when last run. ``make -j5 formal`` took 21.5 minutes on a loaded machine, and the full convergence
 proof sets its length.
