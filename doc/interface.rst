@@ -325,7 +325,7 @@ Each window buffer has a deadline counter. It is cleared and started when ingest
 counts every cycle in which the output FIFO is not full, and expires when it reaches the DEADLINE of the job's bank. A
 last beat held at the head of the input slice by the admission rule adds its waiting time to the decision latency,
 because the deadline counter starts only when ingest takes the beat. A job whose window expires before the decoder
-takes it is returned undecoded as a timeout. A job whose window expires while it is being decoded is stopped, and the
+takes it is returned undecoded as a timeout, unless it was closed as a frame error, which then stays its status. A job whose window expires while it is being decoded is stopped, and the
 decoder hands its timeout result to the decision unit within 8 cycles of the expiry. A result completed in the cycle
 of the expiry is a normal result. A timeout decision is a reject. The reset value of DEADLINE, 432, keeps every
 decision within 448 cycles of its last beat when no output backpressure occurs and the arrival rule holds. A job that
