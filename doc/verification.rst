@@ -530,22 +530,26 @@ the rest on the reduced build), runs the unit testbenches, merges the results, s
 the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
 lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
 
-.. list-table:: Coverage (``make coverage`` in the final CI run, seed 1, random seeds 1 to 8)
+.. list-table:: Coverage (``make coverage`` in the final run of ``.ci/run``, seed 1, random seeds 1 to 8)
    :header-rows: 1
 
    * - Runs
      - Lines
      - Branches
-   * - merged: reduced build, full-size build and unit testbenches (55 runs)
-     - 100% (835 of 835)
-     - 99.8% (589 of 590)
-   * - full-size build alone (26 runs)
-     - 98.8% (825 of 835)
-     - 98.6% (582 of 590)
+   * - merged: reduced build, full-size build and unit testbenches
+     - 100% (938 of 938)
+     - 100% (665 of 665)
+   * - full-size build alone
+     - 98.9% (928 of 938)
+     - 98.9% (658 of 665)
 
-The one branch not hit is the then-arm of the test on line 64 of rtl/imb_posterior.sv. All 34 cover properties of
-the checkers were hit. The cover of a check-node clear with layers in flight was replaced by an assertion that no
-clear meets a layer in flight, because the core starts a job only with an empty pipeline (the ``core_idle`` proof).
+All 55 cover properties of the checkers were hit, among them a carry written in the cycle in which ingest writes the
+same buffer, an overrun, a flush with a middle window of the attempt behind it and the timeout of the final window of
+an attempt. The branch of the posterior unit that loads a prior of -128 as -127, the one branch missed in release 1.0,
+is now hit. The cover of a check-node clear with layers in flight was replaced by an assertion that no clear meets a
+layer in flight, because the core starts a job only with an empty pipeline (the ``core_idle`` proof). In that run
+the exclusions still named the line numbers of release 1.0, so the report stopped at the first one. The figures above
+are the report of the same run's coverage data with the exclusions moved to their lines (``--no-run``).
 
 Sign-off
 --------
