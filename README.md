@@ -88,7 +88,7 @@ changes below, which the specification states:
 | Cells and area at full size | none stated | 1,093,704 cells, 56,586 registers, 14.12 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | Sliding-window mode, fixed point against floating point, 20,000 attempts at three error rates | within 10% | within 10% at every gated point (worst -9.6%) in the second run, after -11.6% at one point in the first | `make compare` |
-| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 99.8% branches merged, 98.8% and 98.6% on the full-size build alone | `make coverage` |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 98.9% and 98.9% on the full-size build alone, 55 of 55 cover properties hit | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 301,768 cells, 19,618 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 333,058 standard cells and 6 SRAM macros, 4.15 mm2 of cells in a 7.94 mm2 core, 52.2% utilization | `make pnr` |
 | Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.424 ns / 6.020 ns | `make pnr` |
