@@ -409,31 +409,40 @@ and stays in the seed list.
 CI run time
 -----------
 
-``.ci/run`` was run on a clean clone with an empty home folder on the 8-core machine with no other work, and records
-the wall time of each target in build/times.txt.
+``.ci/run`` runs lint, elab and the proofs at once, writes the model and random vectors once, and then runs the tests,
+coverage and the planted faults side by side, with the parallel jobs of each set from the number of cores (the
+proofs and the coverage runs half each, the tests and the planted faults a quarter each). It records the wall time of
+each target and the total in build/times.txt. The final run was made on a clean clone with an empty home folder on
+the shared 8-core machine while other work ran on it (load average 10 to 18).
 
-.. list-table:: Wall time of the CI targets (``.ci/run``, clean clone, idle 8-core machine)
+.. list-table:: Wall time of the CI targets (``.ci/run``, clean clone, shared 8-core machine)
    :header-rows: 1
 
    * - Target
      - Time
    * - ``make lint``
-     - 64 s
+     - 52 s
    * - ``make elab``
-     - 1 s
+     - 0 s
+   * - vectors and random vectors
+     - 115 s
    * - ``make test``
-     - 124 s
+     - 319 s
    * - ``make coverage``
-     - 583 s
-   * - ``make -j5 formal``
-     - 1,414 s
+     - 1,751 s
+   * - ``make formal`` (four tasks in parallel)
+     - 2,623 s
    * - ``make mutants``
-     - 528 s
+     - 2,012 s
    * - total
-     - 2,714 s (45 minutes)
+     - 2,623 s (44 minutes)
 
-The run misses the half-hour aim by about 15 minutes. ``make formal`` takes half of it, and the full convergence
-proof at Z 3 is its longest task.
+The total is the wall time of the proofs, which started first and ended last. The full convergence proof at Z 3 alone
+took 2,623 s of wall time (2,246 s of process time), against 12.5 minutes of process time in release 1.0, and misses
+the half-hour aim by about 14 minutes. In this run the coverage target stopped at exclusions that still named the
+line numbers of release 1.0. They were moved to their lines, and the run's coverage data was scored again with
+``--no-run`` (see Coverage). Every other target passed. The previous sequential script took 2,714 s on an idle
+machine.
 
 Assertions
 ----------
@@ -518,8 +527,8 @@ lists the assumptions of each harness.
        the window, and a window held by the decoder does not change
      - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode
 
-Every proof passed when last run. ``make -j5 formal`` took 21.5 minutes on a loaded machine, and the full convergence
-proof sets its length.
+Every proof passed in the final run of ``.ci/run`` (2,623 s of wall time), and the full convergence proof at Z 3
+sets its length.
 
 Coverage
 --------
