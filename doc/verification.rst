@@ -464,7 +464,7 @@ In the final CI run 43 rows were killed, five were proved equivalent and two wer
 rows, 26 are killed, and four (M11, M16, M29 and M30) change only the reset value of a
 register whose every read is qualified by another register reset to 0, and survive every test. They are proved
 equivalent to the design by a SymbiYosys miter with k-induction (dv/mutants/equivalence, rerun by ``make mutants``),
-the two core rows at the reduced build only. No row is waived. Two rows first survived and led to test changes: a
+the two core rows at the reduced build only. None of the first 30 rows is waived. Two rows first survived and led to test changes: a
 register-read compare that let unknown bits pass (M17), and a deadline expiry that no test reached at the ports
 (M20).
 
