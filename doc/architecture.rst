@@ -305,6 +305,101 @@ the converged flags and the largest iteration count. It is at its identity after
 middle window folds its result into it and produces no token, and the final window's token carries the combination
 of the accumulator with the final window's own result. Frame-error and timeout tokens ignore it.
 
+Ordered-statistics post-processor
+---------------------------------
+
+The post-processor (``imb_osd``) sits in the decoder core beside the confidence unit. It is started by the core in the
+cycle in which the confidence pass of an unconverged frame ends, holds the frame until its result is ready and hands
+the result back to the core's token path. Its four stages are separate modules.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``imb_osd``
+     - sequencer with a fixed schedule, abort, the result register and the OSD counters' events
+   * - ``imb_osd_select``
+     - first walk (key counters, tapped from the confidence pass), threshold key, second walk over the posteriors and
+       the support table, compaction of the selected lanes in column order, list positions, and the candidate groups
+   * - ``imb_osd_build``
+     - column builder, 8 candidates a cycle, list-order records (key, logical bits, column), and the carry patch
+   * - ``imb_osd_elim``
+     - Gaussian elimination over GF(2) in column form, one candidate a cycle
+   * - ``imb_osd_sweep``
+     - the up to 11 solutions side by side, their costs, the winner and its logical parity
+
+Selection
+~~~~~~~~~
+
+The first walk takes the posterior words that the confidence pass reads, one block-column a cycle. For every key
+value t from 0 to 127 it counts the active columns with key at most t, saturating at 63. The threshold key t* is the
+least t whose count reaches K, and the number of admitted ties is K minus the count at t* - 1. When fewer than K
+columns are active every column is admitted.
+
+The second walk reads the posteriors through the confidence port and the support table through the confidence unit's
+table port, both idle by then, one block-column a cycle in column order. A lane is selected when its key is below t*,
+or equals t* and fewer than the admitted ties have been seen in earlier lanes and columns. The selected lanes of a
+word are compacted in lane order and appended to a buffer of K_MAX records in column order. When the walk ends every
+record's list position is its count of records with a smaller key, or an equal key and an earlier place in the
+buffer. Groups of 8 list positions are then issued, one a cycle, each position taking its record by a one-hot
+compare of positions.
+
+Column builder and elimination
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For a candidate (c, i) and every block-row b whose slot names block-column c with shift s, the builder sets check
+(b, (i - s) mod Z) of the candidate's column. A table of shifts per block-row and block-column is registered with the
+job. The elimination holds K_MAX + 1 columns of MB_MAX x Z_MAX bits, the candidates' columns in list order and the
+residual, and with each a combination vector of K_MAX bits. A step takes the column at list position j. If it has a
+bit in a check that is no pivot yet, the lowest such check becomes the pivot of j, and every later column and the
+residual with a bit in that check are XORed with column j, and their combination vectors with j's. Otherwise j is a
+non-pivot and its combination vector is its dependency d. After the last step the residual column is zero exactly
+when OSD succeeds, and its combination vector is x0.
+
+The row-compacted form of the plan (only the at most 6 K checks that the candidates touch) is not used. Mapping a
+check to its compacted row at 8 candidates a cycle needs 48 lookups of a 512-entry row map a cycle, which is larger
+than the 224 x 49 flops it saves. Checks that no candidate touches simply never become pivots, and a residual bit
+left there fails OSD at the end like any other.
+
+Sweep and result
+~~~~~~~~~~~~~~~~
+
+The sweep forms x0 and the up to 10 flipped solutions, masks the list-order keys with each and sums them in adder
+trees of K_MAX terms. The least cost wins in list-of-solutions order. The logical parity of the winner comes from the
+records' logical bits, which the selection has already limited to the column mask. For the carry of a middle window
+the builder runs over the records again and XORs the columns of the winner's committed candidates into a patch of
+MB_MAX x Z_MAX bits, which the carry sweep XORs into each carried row.
+
+Schedule
+~~~~~~~~
+
+Cycle 0 is the cycle of the start. Q = ceil(K / 8).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles
+     - Step
+   * - 0
+     - threshold key and admitted ties from the first walk's counters
+   * - 1 to NB + 5
+     - second walk, compaction and list positions
+   * - NB + 6 to NB + 5 + Q
+     - candidate group g issued in cycle NB + 6 + g
+   * - NB + 7 to NB + 6 + Q
+     - group g built and loaded in cycle NB + 7 + g
+   * - E = NB + 7 + Q to E + K - 1
+     - elimination step j in cycle E + j
+   * - E + K
+     - elimination result registered (success, x0, dependencies)
+   * - E + K + 1 to E + K + 3
+     - sweep, winner registered at E + K + 3
+   * - E + K + 4 to E + K + 4 + Q
+     - patch groups and logical parity
+   * - O(b) = 16 + NB + K + 2 Q
+     - result presented to the core
+
 Memories
 --------
 

@@ -64,6 +64,11 @@ truncated.
      - 4
      - 4
      - decoder pipeline depth
+   * - ``K_MAX``
+     - 48
+     - 16
+     - 6
+     - largest OSD candidate count K
 
 The file lists are ``rtl/imb.f`` (full), ``rtl/imb_layout.f`` (layout, ``IMB_LAYOUT``) and ``rtl/imb_small.f``
 (reduced, ``IMB_SMALL``).
@@ -299,15 +304,19 @@ Decision stream
    * - 56:41
      - corrected
      - raw outcome word after the correction
-   * - 63:57
+   * - 57
+     - osd
+     - every window converged or was solved by the ordered-statistics post-processor, at least one solved
+   * - 63:58
      - reserved
      - zero
 
 Decisions leave in the order in which ingest closed the jobs, one per job. For a decoded job the corrected outcome
 bit i is the raw bit i XOR the parity of (outcome map row i AND correction). The job is accepted when its status is
 decoded, it converged, every corrected outcome bit selected by the check mask is zero, and its confidence is greater
-than or equal to the threshold. Equality accepts. A frame-error or timeout decision has accept, converged,
-iterations, confidence and correction zero, and carries the raw outcome word as its corrected outcome.
+than or equal to the threshold. Equality accepts. A job solved by the ordered-statistics post-processor is accepted by
+the rule of that section. A frame-error or timeout decision has accept, converged, osd, iterations, confidence and
+correction zero, and carries the raw outcome word as its corrected outcome.
 
 A job that is decided from its priors at iteration zero (zero syndrome and every prior in use non-negative) reports
 converged 1, iterations 0, correction 0 and confidence 127. A job that does not converge within its iteration cap
@@ -534,6 +543,162 @@ attempt is later closed as a frame error), and the final window of every attempt
 status decoded. It counts when the decoder finishes the window, so
 a snapshot taken with an attempt in flight can include its middle windows. The overrun counter counts overruns.
 
+Ordered-statistics post-processor
+---------------------------------
+
+A frame that reaches its iteration cap without converging can be given a second chance by the ordered-statistics
+post-processor (OSD). OSD looks, among the frame's least reliable columns, for a correction that reproduces the
+frame's residual syndrome exactly. A frame is a job, or any window of a sliding attempt, middle windows included. OSD
+is a property of the configuration bank: ``CFG_OSD.enable`` of the bank that the frame is bound to decides whether it
+runs. With the enable clear (the reset value) the block behaves as described in the rest of this specification.
+
+OSD runs on a frame with status decoded that did not converge, that is, whose iteration count is the cap and whose
+check-only sweep after the cap did not find the syndrome reproduced. It never runs on a converged frame, a frame
+decided at iteration zero, a frame-error job or a job returned as a timeout. It runs after the confidence pass, which
+is unchanged.
+
+Definition
+~~~~~~~~~~
+
+The inputs are the frame's final posteriors, its hard decision and its residual syndrome.
+
+- Active columns are the lanes i < Z of the block-columns c < NB. Column c, lane i has the column index n = c Z + i.
+- The key of column n is the magnitude |P_n| of its final posterior (0 to 127), and its hard decision e_n is the sign
+  bit of P_n.
+- The residual r has one bit per active check (block-row b < MB, lane i < Z): the detector bit of the check XOR the
+  hard decisions e of the columns it connects to, over every valid slot of block-row b. It is the syndrome that the
+  hard decision leaves unexplained. For a frame that did not converge it is not zero.
+
+The candidate list S holds the first K' = min(K, NB Z) active columns in the order of ascending key, ties in the
+order of ascending column index. S[j] is the candidate at list position j. H_S is the matrix of the MB Z active checks
+by the K' candidates: entry (check, j) is 1 when check (b, l) is connected to column S[j] = (c, i), that is, when
+block-row b has a valid slot (c, s) with l = (i - s) mod Z. Every block-column has at most one slot per block-row, so
+a candidate's column of H_S has at most COL_WEIGHT_MAX ones.
+
+Candidate j is a pivot when its column of H_S is not a sum of the columns of candidates 0 to j - 1. The pivots'
+columns are independent and span the same space as all candidate columns.
+
+- If r is not a sum of candidate columns, OSD fails. The frame keeps its result from belief propagation.
+- Otherwise x0 is the one vector over the list positions with H_S x0 = r that is zero at every non-pivot position.
+
+The combination sweep takes the first L' = min(L, number of non-pivots) non-pivots in list order, q_0 to q_{L'-1},
+where L is ``CFG_OSD.order`` (0 to 4). For non-pivot q_a, d_a is the one vector with H_S d_a = 0 that is 1 at q_a and
+zero at every other non-pivot. The sweep evaluates the solutions in this order:
+
+1. x0,
+2. x0 XOR d_a for a = 0 to L' - 1,
+3. x0 XOR d_a XOR d_b for every pair a < b, in the order (0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3), skipping
+   pairs with b >= L'.
+
+The cost of a solution x is the sum of the keys of the candidates at the positions where x is 1 (0 to 8,191 with the
+13-bit cost of the registers; it cannot exceed 48 x 127). The solution of least cost wins, and of equal costs the one
+evaluated first. The winner x* solves the frame: its error estimate is the hard decision e XOR x* over the candidate
+columns.
+
+Result of a solved frame
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A solved frame keeps the confidence of its confidence pass (OSD changes no posterior) and its iteration count, and
+reports converged 0. Its correction is the correction of the confidence pass XOR, for every logical l, the parity of
+the candidates of x* that lie in the support of logical l. For a middle window only candidates in the block-columns
+set in ``CFG_COMMIT_MASK`` count, as in its confidence pass. The frame's OSD cost is the cost of x*. The decision beat
+carries an OSD bit (bit 57).
+
+In sliding-window mode the carry of a solved middle window is that of the corrected decision: every carried bit (see
+Carry) is further XORed with the entry of H of its retained check for every candidate of x* whose block-column is set
+in ``CFG_COMMIT_MASK``. The carry of a middle window on which OSD runs is written after OSD has ended, and each
+carried block-row is written once, so the zero-syndrome flag of the next window covers the corrected rows. A failed
+middle window carries its decision from belief propagation, as before.
+
+Attempts and acceptance
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A window is solved when OSD solved it. An attempt (or a job, which is an attempt of one window) that is decoded to
+its end carries, besides the fields of the attempt result:
+
+- converged: 1 when every window converged, as before,
+- OSD bit: 1 when every window converged or was solved and at least one was solved,
+- OSD cost: the largest OSD cost of its solved windows, 0 when none was solved. The cost is not in the decision beat.
+
+A decoded attempt with converged 1 is judged exactly as before. One with the OSD bit set is accepted when
+``CFG_OSD.accept`` is set, every corrected outcome bit selected by the check mask is zero, the confidence is greater
+than or equal to ``CFG_OSD_LIMITS.threshold`` and the OSD cost is less than or equal to ``CFG_OSD_LIMITS.cost_limit``
+(equality accepts for both). Every other attempt is rejected. A frame-error or timeout decision has the OSD bit 0.
+
+OSD time
+~~~~~~~~
+
+OSD takes a fixed number of cycles for given NB and K, whatever the data:
+
+    O(b) = 16 + NB + K + 2 ceil(K / 8)
+
+cycles from the cycle in which the confidence pass of the frame ends to the cycle in which the frame's result is
+ready (the token is loaded, or for a middle window the carry is started). L does not enter it, because the sweep's
+solutions are evaluated side by side. For a bank with ``CFG_OSD.enable`` set, the job bound J(b) of the admission rule
+and the window time T(b) of the sliding-window mode are charged O(b) more:
+
+    J_OSD(b) = J(b) + O(b),   T_OSD(b) = T(b) + O(b).
+
+Every decision of such a bank is then within J_OSD(b) cycles of its last beat under the arrival rule, when J_OSD(b)
+is at most DEADLINE(b). At full size (MB 8, NB 24, Z 64) with a cap of 32, K = 32 gives O(b) = 80 and J_OSD(b) =
+420, within the reset DEADLINE of 432, and the sliding window time T_OSD(b) = 432 fits C = 7 rounds of 64 cycles.
+
+.. list-table:: Largest K at full size (NB 24), reset DEADLINE of 432, window mode
+   :header-rows: 1
+
+   * - iteration cap
+     - 32
+     - 31 or less
+   * - largest K
+     - 40
+     - 48
+
+.. list-table:: Largest K at full size in sliding mode (BPR 1, W 8), cap 32, one round every 64 cycles
+   :header-rows: 1
+
+   * - C
+     - 6 or less
+     - 7
+   * - largest K
+     - none
+     - 44
+
+With settings whose J_OSD(b) exceeds DEADLINE(b), OSD frames can reach their deadline during OSD and are then decided
+as timeouts, as any job that runs past its deadline is. The commit check does not refuse such settings. In sliding
+mode a middle window has no deadline, and a window time longer than C rounds causes overruns.
+
+Events during OSD
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on a frame in OSD
+   * - deadline expiry of a job or final window
+     - OSD is abandoned at once, in whatever stage, and the frame is returned as a timeout within 8 cycles, as in
+       decoding. A result ready in the expiry cycle is a normal result. A middle window is never ended by expiry.
+   * - ``CMD.flush``
+     - No effect. A flush acts on the job that ingest is receiving, never on the decoder.
+   * - reset
+     - The frame is discarded with every other job in flight, as described under Reset.
+   * - commit of a new bank, ``CTRL.enable`` cleared, ``CFG_OSD`` written
+     - No effect. The frame keeps the bank it is bound to. A change of the OSD fields takes effect, through a commit,
+       for frames bound afterwards.
+   * - output backpressure
+     - OSD runs to its end. Its result then waits for the decision unit like any other.
+
+Statistics of OSD
+~~~~~~~~~~~~~~~~~
+
+The OSD run counter counts every frame whose OSD pass ends with a result (solved or failed), and the OSD solved
+counter every such pass that solved its frame. They count in the cycle in which the pass ends, so a pass abandoned by
+an expiry or a reset counts in neither. The OSD accept counter counts decisions that leave on ``m_axis`` with accept
+1 and converged 0. Two histograms of 16 bins count the decisions that leave with status decoded, the OSD bit set and
+every masked corrected outcome bit zero: the OSD confidence histogram by confidence / 8, the OSD cost histogram by
+min(cost / 16, 15). They follow the snapshot, clear and timing rules of the other counters and the existing
+histogram, which is unchanged.
+
 Registers
 ---------
 
@@ -570,8 +735,9 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
    * - 0x000
      - ID
      - RO
-     - 0x494D4202
-     - block identifier and version (0x494D4201 in release 1.0, which has no sliding-window mode)
+     - 0x494D4203
+     - block identifier and version (0x494D4201 in release 1.0, 0x494D4202 with the sliding-window mode and without
+       the ordered-statistics post-processor)
    * - 0x004
      - CTRL
      - RW
@@ -601,7 +767,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - COMMIT_ERROR
      - RO
      - 0
-     - bits 8:0 rules failed by the last refused commit
+     - bits 9:0 rules failed by the last refused commit
    * - 0x020 to 0x034
      - STAT_*
      - RO
@@ -622,6 +788,21 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RO
      - 0
      - snapshot of the overrun counter
+   * - 0x08C, 0x090, 0x094
+     - STAT_OSD_RUNS, STAT_OSD_SOLVED, STAT_OSD_ACCEPTS
+     - RO
+     - 0
+     - snapshots of the OSD run, solved and accept counters
+   * - 0x400 to 0x43C
+     - OSD_CONF_HIST_0 to OSD_CONF_HIST_15
+     - RO
+     - 0
+     - snapshot of the OSD confidence histogram bins
+   * - 0x440 to 0x47C
+     - OSD_COST_HIST_0 to OSD_COST_HIST_15
+     - RO
+     - 0
+     - snapshot of the OSD cost histogram bins
    * - 0x100
      - CFG_GEOMETRY
      - RW
@@ -652,6 +833,16 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RW
      - 0
      - bits 23:0, bit c set when block-column c is committed by a middle window
+   * - 0x11C
+     - CFG_OSD
+     - RW
+     - 0x0004_2000
+     - bit 0 OSD enable, bit 1 OSD accept enable, bits 13:8 K, bits 18:16 order L
+   * - 0x120
+     - CFG_OSD_LIMITS
+     - RW
+     - 0x1FFF_0000
+     - bits 6:0 OSD confidence threshold, bits 28:16 OSD cost limit
    * - 0x140 + 4 i
      - CFG_OUTCOME_MAP_i
      - RW
@@ -746,8 +937,11 @@ updated. Control, status, interrupt and statistics registers are never locked.
    * - 8
      - with ``CFG_SLIDING.enable`` set: ROUNDS >= 2, 1 <= C < ROUNDS, and every block-column named by a valid slot of
        a block-row below C x BPR is set in ``CFG_COMMIT_MASK``
+   * - 9
+     - with ``CFG_OSD.enable`` set: 1 <= K <= K_MAX and L <= 4
 
-Each rule is checked on its own, so one refused commit can set several bits. Rules 2 to 5 look at block-rows below
+Each rule is checked on its own, so one refused commit can set several bits. Rule 9 is not checked with the OSD
+enable clear. Rules 2 to 5 look at block-rows below
 MB only, so slots of block-rows at or above MB never refuse a commit. The column-weight rule counts every
 block-column named by a valid slot of a block-row below MB, including block-columns at or above NB. Rule 8 is not
 checked with the sliding enable clear, whatever C and the mask hold. It looks at the block-rows below C x BPR (below
@@ -770,7 +964,8 @@ Statistics
 
 Live counters count decisions as they leave on ``m_axis``: every decision, accepted decisions, converged decisions,
 frame-error decisions and timeout decisions. The tag-gap counter counts when ingest flags a gap. The window and
-overrun counters are described with the sliding-window mode. The histogram has 16
+overrun counters are described with the sliding-window mode, the OSD counters and histograms with the
+ordered-statistics post-processor. The histogram has 16
 bins of confidence / 8 and counts the decisions whose acceptance rests on the threshold alone (status decoded,
 converged, every masked check zero). Counters are 32 bits and saturate.
 

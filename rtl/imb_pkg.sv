@@ -23,6 +23,19 @@ package imb_pkg;
   localparam int unsigned WINDOWS = 2;
   localparam int unsigned BANKS = 2;
 
+  // ordered-statistics post-processor: candidates, sweep order, candidates per build group
+`ifdef IMB_SMALL
+  localparam int unsigned K_MAX = 6;
+`elsif IMB_LAYOUT
+  localparam int unsigned K_MAX = 16;
+`else
+  localparam int unsigned K_MAX = 48;
+`endif
+  localparam int unsigned OSD_ORDER_MAX = 4;
+  localparam int unsigned OSD_SOLUTIONS = 1 + OSD_ORDER_MAX + OSD_ORDER_MAX * (OSD_ORDER_MAX - 1) / 2;
+  localparam int unsigned OSD_GROUP = 8;
+  localparam int unsigned OSD_GROUPS = (K_MAX + OSD_GROUP - 1) / OSD_GROUP;
+
   // pipeline depth D: a layer issued D or more cycles after another sees its write-back
   localparam int unsigned PIPE_DEPTH = 4;
 
@@ -44,6 +57,13 @@ package imb_pkg;
   localparam int unsigned CYCLES_W = 12;
   localparam int unsigned BANK_W = 1;
   localparam int unsigned WIN_W = 1;
+  localparam int unsigned CHECKS = MB_MAX * Z_MAX;
+  localparam int unsigned OSD_K_W = 6;
+  localparam int unsigned OSD_ORDER_W = 3;
+  localparam int unsigned OSD_POS_W = $clog2(K_MAX);
+  localparam int unsigned OSD_COUNT_W = $clog2(K_MAX + 1);
+  localparam int unsigned OSD_COST_W = 13;
+  localparam int unsigned OSD_COST_MAX = (1 << OSD_COST_W) - 1;
 
   // number formats
   localparam int unsigned POST_W = 8;
@@ -57,6 +77,7 @@ package imb_pkg;
   localparam int unsigned MAG_MAX = 31;
   localparam int unsigned QMAG_MAX = 127;
   localparam int unsigned CONF_FULL = 127;
+  localparam int unsigned OSD_KEY_W = QMAG_W;
 
   // stream widths
   localparam int unsigned AXIS_DATA_W = 64;
@@ -78,17 +99,24 @@ package imb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_HIST_BASE = 14'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_WINDOWS = 14'h0084;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_OVERRUNS = 14'h0088;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_OSD_RUNS = 14'h008C;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_OSD_SOLVED = 14'h0090;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_OSD_ACCEPTS = 14'h0094;
+  localparam logic [APB_ADDR_W-1:0] REG_OSD_CONF_HIST_BASE = 14'h0400;
+  localparam logic [APB_ADDR_W-1:0] REG_OSD_COST_HIST_BASE = 14'h0440;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_GEOMETRY = 14'h0100;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_DECODE = 14'h0104;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_THRESHOLD = 14'h0108;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_DEADLINE = 14'h010C;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SLIDING = 14'h0114;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_COMMIT_MASK = 14'h0118;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_OSD = 14'h011C;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_OSD_LIMITS = 14'h0120;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OUTCOME_MAP = 14'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SLOT_BASE = 14'h0200;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_LLR_BASE = 14'h1000;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SUPPORT_BASE = 14'h2000;
-  localparam logic [31:0] ID_VALUE = 32'h494D_4202;
+  localparam logic [31:0] ID_VALUE = 32'h494D_4203;
   localparam int unsigned STAT_COUNTERS = 6;
   localparam int unsigned HIST_BINS = 16;
 
@@ -96,9 +124,15 @@ package imb_pkg;
   localparam logic [NORM_W-1:0] NORM_RESET = NORM_W'(14);
   localparam logic [ITER_W-1:0] ITER_CAP_RESET = ITER_W'(ITER_CAP_MAX);
   localparam logic [CYCLES_W-1:0] DEADLINE_RESET = CYCLES_W'(432);
+  localparam logic [OSD_K_W-1:0] OSD_K_RESET = OSD_K_W'(32);
+  localparam logic [OSD_ORDER_W-1:0] OSD_ORDER_RESET = OSD_ORDER_W'(4);
+  localparam logic [OSD_COST_W-1:0] OSD_COST_LIMIT_RESET = OSD_COST_W'(OSD_COST_MAX);
 
   // worst-case core time of one job: JOB_FIXED + 2*NB + (cap + 1)*max(MB, D) + 3*D
   localparam int unsigned JOB_FIXED_CYCLES = 16;
+
+  // OSD time O(b): OSD_FIXED_CYCLES + NB + K + 2*ceil(K/8), from the end of the confidence pass
+  localparam int unsigned OSD_FIXED_CYCLES = 16;
   localparam int unsigned OUT_FIFO_DEPTH = 4;
 
   // table memories: one row per bank and block-column
@@ -146,9 +180,20 @@ package imb_pkg;
     logic [NB_MAX-1:0] commit_mask;
   } sliding_cfg_t;
 
+  // ordered-statistics post-processor of a bank
+  typedef struct packed {
+    logic enable;
+    logic accept;
+    logic [OSD_K_W-1:0] k;
+    logic [OSD_ORDER_W-1:0] order;
+    logic [CONF_W-1:0] threshold;
+    logic [OSD_COST_W-1:0] cost_limit;
+  } osd_cfg_t;
+
   typedef struct packed {
     geometry_t geometry;
     sliding_cfg_t sliding;
+    osd_cfg_t osd;
     row_slots_t [MB_MAX-1:0] rows;
     logic [NORM_W-1:0] norm;
     logic [ITER_W-1:0] iter_cap;
@@ -162,7 +207,7 @@ package imb_pkg;
   typedef bank_cfg_t [BANKS-1:0] bank_cfg_array_t;
 
   // commit validation failures, one bit per rule
-  localparam int unsigned CERR_W = 9;
+  localparam int unsigned CERR_W = 10;
   localparam int unsigned CERR_GEOMETRY = 0;
   localparam int unsigned CERR_FRAMING = 1;
   localparam int unsigned CERR_SLOT_COL = 2;
@@ -172,6 +217,7 @@ package imb_pkg;
   localparam int unsigned CERR_ITER_CAP = 6;
   localparam int unsigned CERR_DECODE = 7;
   localparam int unsigned CERR_SLIDING = 8;
+  localparam int unsigned CERR_OSD = 9;
 
   // apb to code store
   typedef struct packed {
@@ -251,6 +297,8 @@ package imb_pkg;
     logic [ITER_W-1:0] iterations;
     logic [CONF_W-1:0] confidence;
     logic [CORRECTION_W-1:0] correction;
+    logic osd;
+    logic [OSD_COST_W-1:0] osd_cost;
   } core_token_t;
 
   // confidence pass
@@ -270,9 +318,10 @@ package imb_pkg;
   } conf_result_t;
 
   // decision beat on m_axis tdata, lsb first: tag, accept, converged, status,
-  // iterations, confidence, correction, corrected outcome
+  // iterations, confidence, correction, corrected outcome, osd
   typedef struct packed {
-    logic [6:0] reserved;
+    logic [5:0] reserved;
+    logic osd;
     logic [OUTCOME_W-1:0] corrected;
     logic [CORRECTION_W-1:0] correction;
     logic [CONF_W-1:0] confidence;
@@ -286,8 +335,16 @@ package imb_pkg;
   typedef struct packed {
     logic valid;
     logic hist_eligible;
+    logic osd_hist_eligible;
+    logic [OSD_COST_W-1:0] osd_cost;
     decision_beat_t beat;
   } stats_event_t;
+
+  // ends of osd passes, from the core
+  typedef struct packed {
+    logic run;
+    logic solved;
+  } osd_event_t;
 
   typedef struct packed {
     logic frame_error;
@@ -297,6 +354,11 @@ package imb_pkg;
   } ingest_event_t;
 
   typedef struct packed {
+    logic [HIST_BINS-1:0][31:0] osd_cost_hist;
+    logic [HIST_BINS-1:0][31:0] osd_conf_hist;
+    logic [31:0] osd_accepts;
+    logic [31:0] osd_solved;
+    logic [31:0] osd_runs;
     logic [HIST_BINS-1:0][31:0] hist;
     logic [31:0] overruns;
     logic [31:0] windows;
@@ -317,5 +379,39 @@ package imb_pkg;
   } check_state_t;
 
   typedef check_state_t [Z_MAX-1:0] layer_state_t;
+
+  // osd pass of one frame, started in the cycle the confidence pass ends
+  typedef struct packed {
+    logic valid;
+    logic bank;
+    logic [MB_W-1:0] mb;
+    logic [NB_W-1:0] nb;
+    logic [Z_W-1:0] z;
+    logic [OSD_K_W-1:0] k;
+    logic [OSD_ORDER_W-1:0] order;
+    logic [NB_MAX-1:0] col_mask;
+  } osd_start_t;
+
+  typedef struct packed {
+    logic valid;
+    logic solved;
+    logic [OSD_COST_W-1:0] cost;
+    logic [CORRECTION_W-1:0] correction;
+  } osd_result_t;
+
+  // one candidate in list order, logical bits already limited to the column mask
+  typedef struct packed {
+    logic [COL_W-1:0] col;
+    logic [LANE_W-1:0] lane;
+    logic [OSD_KEY_W-1:0] key;
+    logic [LOGICALS-1:0] logical;
+  } osd_cand_t;
+
+  // list positions 8g to 8g+7, from selection to the column builder
+  typedef struct packed {
+    logic valid;
+    logic [OSD_GROUP-1:0] cand_valid;
+    osd_cand_t [OSD_GROUP-1:0] cand;
+  } osd_group_t;
 
 endpackage
