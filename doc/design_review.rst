@@ -4,7 +4,9 @@ Design review
 The plan of the block was reviewed twice by reviewers who had only the requirements and the plan, and the port change
 (the input slice in front of ingest, registered APB read data and the decoder pipeline restructure) was reviewed once
 more in the same way. The sliding-window mode was reviewed twice: its plan (rows W1 to W3), and then its plan and
-interface specification before the RTL was written (rows S1 to S5). Each finding below gives the failing case, its severity, the fix and the test or run that covers
+interface specification before the RTL was written (rows S1 to S5). The ordered-statistics post-processor was reviewed twice in
+the same way: its plan (rows P1 to P5), and then its plan and interface specification before the RTL was written
+(rows Q1 onwards). Each finding below gives the failing case, its severity, the fix and the test or run that covers
 it. Test names are those of the top-level testbench (``make test``) unless stated otherwise.
 
 .. list-table::
@@ -229,3 +231,43 @@ it. Test names are those of the top-level testbench (``make test``) unless state
      - low
      - The ID register reads 0x494D4202.
      - ``replay_regs``, ``apb_errors``
+   * - P1
+     - Full size, cap 32, K 64, L 4, reset DEADLINE 432. The cap verdict comes at about cycle 290, the first selection
+       walk cannot hide under the check-only sweep, the second walk ends at 344, the elimination at about 423 and the
+       sweep at 436, so the deadline expires in the sweep and every OSD frame is a timeout reject.
+     - high
+     - The first walk taps the confidence pass, loading takes 8 candidates a cycle, the elimination one cycle a
+       candidate and the sweep's solutions are evaluated side by side. K_MAX is 48 and the specification publishes
+       O(b) = 16 + NB + K + 2 ceil(K / 8) with the largest K per cap. Settings past the deadline time out as
+       specified.
+     - ``osd_latency`` (full size, cap 32, K 32, L 4, every frame through OSD), ``osd_deadline_setting``
+   * - P2
+     - Full size, BPR 1, W 8, cap 32, K 64: the window time is 352 plus about 105 cycles, more than C = 7 rounds, and
+       C = 8 is refused because C < W, so every middle window overruns.
+     - high
+     - With the cuts of P1, K = 32 gives T(b) + O(b) = 432 cycles, within C = 7 rounds. The specification gives the
+       largest K for each C at cap 32.
+     - ``osd_sliding_latency`` (full size, BPR 1, W 8, C 7, cap 32, K 32, L 4, OSD in every window)
+   * - P3
+     - The carry of a middle window is written right after the check-only sweep. When OSD then finds x = {c} and
+       column c alone set carried row 0, lane 3, the patched row is zero but the zero-syndrome flag of the next window
+       stays clear, so the design decodes a window that the model decides at iteration zero.
+     - medium
+     - The carry sweep of a middle window on which OSD runs starts after OSD and writes each carried row once with the
+       patch merged.
+     - ``replay_osd_sliding`` (a middle window whose patched carried rows are all zero)
+   * - P4
+     - The histogram bins only converged decisions whose checks pass, and OSD frames report converged 0, so the OSD
+       threshold and cost limit cannot be tuned from any measurement.
+     - medium
+     - Two 16-bin histograms of OSD-solved decisions whose checks pass, by confidence and by cost, with three
+       counters, under the existing snapshot and clear.
+     - ``replay_osd_hist``
+   * - P5
+     - A plain 512 x 65 elimination matrix, a 64-slot placement network, a 128-bin histogram walk and the gathers come
+       to about 400,000 cells, 37% more than the block.
+     - medium
+     - K_MAX 48, the unit synthesized at full size as soon as it exists and reworked if it passes a quarter of the
+       block's cells. The elimination is kept in column form over all 512 checks, because the row map of the
+       compacted form costs more than the flops it saves (architecture manual).
+     - ``make synth SYNTH_TOP=imb_osd`` (cells of the unit), ``make synth``

@@ -632,8 +632,9 @@ OSD takes a fixed number of cycles for given NB and K, whatever the data:
 
     O(b) = 16 + NB + K + 2 ceil(K / 8)
 
-cycles from the cycle in which the confidence pass of the frame ends to the cycle in which the frame's result is
-ready (the token is loaded, or for a middle window the carry is started). L does not enter it, because the sweep's
+cycles from the cycle in which OSD starts to the cycle in which its result is ready. OSD starts in the first cycle
+in which both the confidence pass and the check-only sweep of the frame have ended. With its result the token is
+loaded, or for a middle window the carry sweep is started. L does not enter it, because the sweep's
 solutions are evaluated side by side. For a bank with ``CFG_OSD.enable`` set, the job bound J(b) of the admission rule
 and the window time T(b) of the sliding-window mode are charged O(b) more:
 
