@@ -309,7 +309,7 @@ Ordered-statistics post-processor
 ---------------------------------
 
 The post-processor (``imb_osd``) sits in the decoder core beside the confidence unit. It is started by the core in the
-cycle in which the confidence pass of an unconverged frame ends, holds the frame until its result is ready and hands
+first cycle in which both the confidence pass and the check-only sweep of an unconverged frame have ended, holds the frame until its result is ready and hands
 the result back to the core's token path. Its four stages are separate modules.
 
 .. list-table::
@@ -348,7 +348,7 @@ compare of positions.
 Column builder and elimination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a candidate (c, i) and every block-row b whose slot names block-column c with shift s, the builder sets check
+For a candidate (c, i) and every block-row b below MB whose slot names block-column c with shift s, the builder sets check
 (b, (i - s) mod Z) of the candidate's column. A table of shifts per block-row and block-column is registered with the
 job. The elimination holds K_MAX + 1 columns of MB_MAX x Z_MAX bits, the candidates' columns in list order and the
 residual, and with each a combination vector of K_MAX bits. A step takes the column at list position j. If it has a
@@ -397,6 +397,8 @@ Cycle 0 is the cycle of the start. Q = ceil(K / 8).
      - sweep, winner registered at E + K + 3
    * - E + K + 4 to E + K + 4 + Q
      - patch groups and logical parity
+   * - E + K + 5 + Q to O(b) - 1
+     - result held (4 cycles), so that O(b) keeps the plan's margin for later pipelining
    * - O(b) = 16 + NB + K + 2 Q
      - result presented to the core
 

@@ -572,7 +572,7 @@ The inputs are the frame's final posteriors, its hard decision and its residual 
 The candidate list S holds the first K' = min(K, NB Z) active columns in the order of ascending key, ties in the
 order of ascending column index. S[j] is the candidate at list position j. H_S is the matrix of the MB Z active checks
 by the K' candidates: entry (check, j) is 1 when check (b, l) is connected to column S[j] = (c, i), that is, when
-block-row b has a valid slot (c, s) with l = (i - s) mod Z. Every block-column has at most one slot per block-row, so
+block-row b < MB has a valid slot (c, s) with l = (i - s) mod Z. Slots of block-rows at or above MB take no part. Every block-column has at most one slot per block-row, so
 a candidate's column of H_S has at most COL_WEIGHT_MAX ones.
 
 Candidate j is a pivot when its column of H_S is not a sum of the columns of candidates 0 to j - 1. The pivots'
@@ -599,8 +599,9 @@ Result of a solved frame
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A solved frame keeps the confidence of its confidence pass (OSD changes no posterior) and its iteration count, and
-reports converged 0. Its correction is the correction of the confidence pass XOR, for every logical l, the parity of
-the candidates of x* that lie in the support of logical l. For a middle window only candidates in the block-columns
+reports converged 0. Its correction is the correction of the confidence pass XOR, for every loaded logical l (l below the number of
+logicals), the parity of the candidates of x* that lie in the support of logical l. Correction bits of logicals that
+are not loaded stay 0. For a middle window only candidates in the block-columns
 set in ``CFG_COMMIT_MASK`` count, as in its confidence pass. The frame's OSD cost is the cost of x*. The decision beat
 carries an OSD bit (bit 57).
 
@@ -662,8 +663,9 @@ is at most DEADLINE(b). At full size (MB 8, NB 24, Z 64) with a cap of 32, K = 3
      - 7
    * - largest K
      - none
-     - 44
+     - 40
 
+At C = 7 the window time allows K = 44, but the final window must also meet the reset DEADLINE, which allows 40.
 With settings whose J_OSD(b) exceeds DEADLINE(b), OSD frames can reach their deadline during OSD and are then decided
 as timeouts, as any job that runs past its deadline is. The commit check does not refuse such settings. In sliding
 mode a middle window has no deadline, and a window time longer than C rounds causes overruns.
@@ -678,7 +680,8 @@ Events during OSD
      - Effect on a frame in OSD
    * - deadline expiry of a job or final window
      - OSD is abandoned at once, in whatever stage, and the frame is returned as a timeout within 8 cycles, as in
-       decoding. A result ready in the expiry cycle is a normal result. A middle window is never ended by expiry.
+       decoding. As there, a result presented to the decision unit in the expiry cycle is a normal result. A middle
+       window is never ended by expiry.
    * - ``CMD.flush``
      - No effect. A flush acts on the job that ingest is receiving, never on the decoder.
    * - reset
@@ -713,7 +716,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - Wait states
    * - write below 0x100, write to the configuration flop fields (0x100 to 0x3FF)
      - none
-   * - read below 0x100 (control, status, interrupt and statistics registers)
+   * - read below 0x100 or from 0x400 to 0x47C (control, status, interrupt and statistics registers)
      - one; the read data is registered in the first cycle of the access phase
    * - read of the configuration flop fields
      - none
@@ -865,7 +868,9 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - none
      - logical l over block-column c, bit b of the word is lane 32 h + b
 
-Addresses from 0x100 up address the shadow configuration bank. Slots 12 to 15 of a block-row read 0 and ignore
+Addresses 0x100 to 0x3FF and from 0x1000 up address the shadow configuration bank. The OSD histograms at 0x400 to
+0x47C are unbanked statistics registers and behave, for wait states and error responses, exactly as the registers
+below 0x100. Addresses 0x480 to 0xFFF are unmapped. Slots 12 to 15 of a block-row read 0 and ignore
 writes. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. IRQ_STATUS bits are set by their events and cleared by

@@ -131,7 +131,7 @@ package imb_pkg;
   // worst-case core time of one job: JOB_FIXED + 2*NB + (cap + 1)*max(MB, D) + 3*D
   localparam int unsigned JOB_FIXED_CYCLES = 16;
 
-  // OSD time O(b): OSD_FIXED_CYCLES + NB + K + 2*ceil(K/8), from the end of the confidence pass
+  // OSD time O(b): OSD_FIXED_CYCLES + NB + K + 2*ceil(K/8), from the start of the pass
   localparam int unsigned OSD_FIXED_CYCLES = 16;
   localparam int unsigned OUT_FIFO_DEPTH = 4;
 
@@ -380,7 +380,7 @@ package imb_pkg;
 
   typedef check_state_t [Z_MAX-1:0] layer_state_t;
 
-  // osd pass of one frame, started in the cycle the confidence pass ends
+  // osd pass of one frame, started once both the confidence pass and the check-only sweep have ended
   typedef struct packed {
     logic valid;
     logic bank;
