@@ -271,3 +271,48 @@ it. Test names are those of the top-level testbench (``make test``) unless state
        block's cells. The elimination is kept in column form over all 512 checks, because the row map of the
        compacted form costs more than the flops it saves (architecture manual).
      - ``make synth SYNTH_TOP=imb_osd`` (cells of the unit), ``make synth``
+   * - Q1
+     - Reduced build, MB 3, NB 2, cap 2. The confidence pass ends 5 cycles after the cap verdict and the check-only
+       sweep 11 cycles after it. Started at the end of the pass, OSD runs on a frame that the sweep may still find
+       converged, or on a residual with a block-row missing.
+     - medium
+     - OSD starts in the first cycle in which both the pass and the sweep have ended, and O(b) counts from there.
+       J(b) already charges the sweep and the pass one after the other, so the bound is unchanged.
+     - decoder checker (start only after both), ``osd_latency``, the latency proof with OSD
+   * - Q2
+     - Two logicals loaded, and the support rows of logicals 2 to 15 hold stale ones, because the tables are not
+       reset. A frame solved with a candidate whose stale bit of logical 5 is set reports correction bit 5 and is
+       rejected by a check mask that covers it.
+     - medium
+     - The OSD correction counts loaded logicals only, as the confidence pass does.
+     - ``replay_osd_solved`` (codes with fewer than 16 logicals loaded after a code with more)
+   * - Q3
+     - MB 2 with a stale valid slot in block-row 5, which no commit rule checks. The slot gives a candidate a bit in
+       an inactive check, so it becomes a pivot and the sweep picks a different, costlier solution.
+     - medium
+     - The column builder and the carry patch take slots of block-rows below MB only.
+     - ``replay_osd_dependent`` (a code with stale slots above MB)
+   * - Q4
+     - The OSD histograms at 0x400 to 0x47C fall in the range that the specification gave to the shadow bank, so
+       their wait states and their response during a commit were undefined.
+     - medium
+     - They are unbanked statistics registers with the timing and error responses of the registers below 0x100,
+       and the configuration ranges are named.
+     - ``replay_osd_regs``, ``osd_first_cycle``
+   * - Q5
+     - At C = 7 and cap 32 the window time allows K = 44, but the final window then needs J(b) + O(b) = 436 cycles,
+       above the reset DEADLINE of 432, and can time out during OSD.
+     - medium
+     - The sliding table lists the smaller of the two limits, K = 40.
+     - specification (largest K tables)
+   * - Q6
+     - The schedule's last step ended four cycles before O(b), which is stated as exact.
+     - low
+     - The schedule names the four cycles in which the result is held.
+     - the OSD time proof, OSD unit checker
+   * - Q7
+     - An OSD result loaded in the first expired cycle was called normal, while the general rule takes only a result
+       presented in the expiry cycle.
+     - low
+     - The OSD section uses the general rule.
+     - ``osd_expiry``, ``osd_deadline_setting``
