@@ -1,0 +1,508 @@
+module imb_osd_select
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                   core_osd_tap_clear_i,
+    input logic                   core_osd_tap_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [COL_W-1:0] core_osd_tap_col_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input post_word_t             core_osd_tap_word_i,
+    input lane_mask_t             core_osd_lane_valid_i,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input osd_start_t osd_select_start_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       osd_select_abort_i,
+
+    output logic       [        COL_W-1:0] select_post_col_o,
+    input  post_word_t                     post_select_word_i,
+    output table_req_t                     select_store_support_req_o,
+    input  logic       [SUPPORT_ROW_W-1:0] store_select_support_rdata_i,
+
+    output osd_group_t select_build_group_o
+);
+
+  localparam int unsigned KEYS = 1 << OSD_KEY_W;
+  localparam int unsigned THRESHOLD_W = OSD_KEY_W + 1;
+  localparam int unsigned TALLY_W = OSD_K_W;
+  localparam int unsigned TALLY_MAX = (1 << TALLY_W) - 1;
+  localparam int unsigned COMPACT = (Z_MAX < K_MAX) ? Z_MAX : K_MAX;
+  localparam int unsigned PLACE_W = OSD_K_W + 1;
+  localparam int unsigned ISSUE_W = OSD_K_W - 2;
+  localparam int unsigned AGE_W = NB_W + 3;
+  localparam int unsigned COLS = 1 << COL_W;
+  // positions are ready after the last buffer write, groups follow one cycle later
+  localparam int unsigned RANK_AGE = 4;
+  localparam int unsigned ISSUE_AGE = 5;
+
+  typedef logic [OSD_KEY_W-1:0] key_t;
+  typedef logic [Z_W-1:0] lane_count_t;
+  typedef lane_count_t [Z_MAX-1:0] lane_prefix_t;
+  typedef logic [TALLY_W-1:0] tally_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [LANE_W-1:0] skip;
+    logic [LANE_W-1:0] lane;
+    key_t key;
+    logic [LOGICALS-1:0] logical;
+  } moving_t;
+
+  typedef struct packed {
+    logic [LANE_W-1:0] lane;
+    key_t key;
+    logic [LOGICALS-1:0] logical;
+  } packed_t;
+
+  function automatic key_t key_of(input post_t value);
+    return value[POST_W-1] ? OSD_KEY_W'(-value) : OSD_KEY_W'(value);
+  endfunction
+
+  // balanced adder tree
+  function automatic lane_count_t lane_total(input lane_mask_t bits);
+    lane_count_t [Z_MAX-1:0] level;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      level[lane] = Z_W'(bits[lane]);
+    end
+    for (int width = Z_MAX; width > 1; width = (width + 1) / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+      if (width % 2 == 1) begin
+        level[width/2] = level[width-1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // inclusive prefix counts, Sklansky form
+  function automatic lane_prefix_t lane_prefix(input lane_mask_t bits);
+    lane_prefix_t counts;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      counts[lane] = Z_W'(bits[lane]);
+    end
+    for (int span = 1; span < Z_MAX; span = span * 2) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if ((lane / span) % 2 == 1) begin
+          counts[lane] = counts[lane] + counts[(lane/span)*span-1];
+        end
+      end
+    end
+    return counts;
+  endfunction
+
+  function automatic logic [OSD_POS_W:0] record_total(input logic [K_MAX-1:0] bits);
+    logic [K_MAX-1:0][OSD_POS_W:0] level;
+    for (int record = 0; record < K_MAX; record++) begin
+      level[record] = (OSD_POS_W + 1)'(bits[record]);
+    end
+    for (int width = K_MAX; width > 1; width = (width + 1) / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+      if (width % 2 == 1) begin
+        level[width/2] = level[width-1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // first walk
+  logic                                          tap_s1_valid_q;
+  key_t         [      Z_MAX-1:0]                tap_key_s1_q;
+  lane_mask_t                                    tap_active_s1_q;
+  tally_t       [       KEYS-1:0]                tally_q;
+  tally_t       [       KEYS-1:0]                tally_next;
+
+  // pass
+  logic                                          pass_busy_q;
+  logic         [      AGE_W-1:0]                pass_age_q;
+  logic                                          pass_bank_q;
+  logic         [       NB_W-1:0]                pass_nb_q;
+  logic         [    OSD_K_W-1:0]                pass_k_q;
+  logic         [       COLS-1:0]                pass_col_mask_q;
+  lane_mask_t                                    pass_lanes_q;
+  logic         [THRESHOLD_W-1:0]                threshold_q;
+  logic         [    OSD_K_W-1:0]                ties_left_q;
+  logic         [THRESHOLD_W-1:0]                start_threshold;
+  logic         [    OSD_K_W-1:0]                start_ties;
+  logic                                          walk_issue;
+  logic         [      COL_W-1:0]                walk_col;
+
+  // s1: keys and support row, lane selection
+  logic                                          walk_s1_valid_q;
+  logic         [      COL_W-1:0]                walk_col_s1_q;
+  key_t         [      Z_MAX-1:0]                key_s1_q;
+  lane_mask_t                                    below_s1;
+  lane_mask_t                                    tie_s1;
+  lane_mask_t                                    select_s1;
+  lane_prefix_t                                  tie_prefix_s1;
+  logic         [   LOGICALS-1:0]                logical_s1      [Z_MAX];
+  logic         [    OSD_K_W-1:0]                ties_taken_s1;
+
+  // s2: compaction
+  logic                                          walk_s2_valid_q;
+  logic         [      COL_W-1:0]                walk_col_s2_q;
+  lane_mask_t                                    select_s2_q;
+  key_t         [      Z_MAX-1:0]                key_s2_q;
+  logic         [      Z_MAX-1:0][ LOGICALS-1:0] logical_s2_q;
+  lane_prefix_t                                  skip_prefix_s2;
+  moving_t      [      Z_MAX-1:0]                moving_s2;
+  // a word never adds more than K_MAX records, so the top bit goes unused at full size
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_count_t                                   taken_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // s3: append to the buffer
+  logic                                          walk_s3_valid_q;
+  logic         [      COL_W-1:0]                walk_col_s3_q;
+  packed_t      [    COMPACT-1:0]                packed_s3_q;
+  logic         [OSD_COUNT_W-1:0]                taken_s3_q;
+  packed_t      [      K_MAX-1:0]                shifted_s3;
+  logic         [      K_MAX-1:0]                write_s3;
+
+  // buffer, positions and groups
+  osd_cand_t    [      K_MAX-1:0]                record_q;
+  logic         [OSD_COUNT_W-1:0]                record_count_q;
+  logic         [      K_MAX-1:0]                record_valid;
+  logic         [      K_MAX-1:0][OSD_POS_W-1:0] place_q;
+  logic         [      K_MAX-1:0][OSD_POS_W-1:0] place_next;
+  logic                                          issue_phase;
+  logic                                          rank_now;
+  logic                                          issue_now;
+  logic         [    ISSUE_W-1:0]                issue_q;
+  logic         [    ISSUE_W-1:0]                issue_total;
+  osd_group_t                                    group_q;
+  osd_group_t                                    group_next;
+
+  // register the tap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_s1_valid_q <= 1'b0;
+    end else begin
+      tap_s1_valid_q <= core_osd_tap_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (core_osd_tap_valid_i) begin
+      tap_active_s1_q <= core_osd_lane_valid_i;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        tap_key_s1_q[lane] <= key_of(core_osd_tap_word_i[lane]);
+      end
+    end
+  end
+
+  // key counters
+  always_comb begin
+    for (int key = 0; key < KEYS; key++) begin
+      lane_mask_t at_most;
+      logic [TALLY_W:0] sum;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        at_most[lane] = tap_active_s1_q[lane] && (tap_key_s1_q[lane] <= key_t'(key));
+      end
+      sum = (TALLY_W + 1)'(tally_q[key]) + (TALLY_W + 1)'(lane_total(at_most));
+      tally_next[key] = sum[TALLY_W] ? tally_t'(TALLY_MAX) : sum[TALLY_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tally_q <= '0;
+    end else if (core_osd_tap_clear_i) begin
+      tally_q <= '0;
+    end else if (tap_s1_valid_q) begin
+      tally_q <= tally_next;
+    end
+  end
+
+  // threshold key and admitted ties
+  always_comb begin
+    int unsigned threshold;
+    tally_t below;
+    threshold = 0;
+    below = '0;
+    for (int step = OSD_KEY_W; step >= 0; step--) begin
+      int unsigned next;
+      next = threshold + (1 << step);
+      if (next <= KEYS) begin
+        if (tally_q[OSD_KEY_W'(next-1)] < tally_t'(osd_select_start_i.k)) begin
+          threshold = next;
+          below = tally_q[OSD_KEY_W'(next-1)];
+        end
+      end
+    end
+    start_threshold = THRESHOLD_W'(threshold);
+    start_ties = osd_select_start_i.k - below;
+  end
+
+  // pass control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_busy_q <= 1'b0;
+      pass_age_q <= '0;
+      pass_bank_q <= 1'b0;
+      pass_nb_q <= '0;
+      pass_k_q <= '0;
+      pass_col_mask_q <= '0;
+      pass_lanes_q <= '0;
+      threshold_q <= '0;
+    end else if (osd_select_start_i.valid) begin
+      pass_busy_q <= 1'b1;
+      pass_age_q <= AGE_W'(1);
+      pass_bank_q <= osd_select_start_i.bank;
+      pass_nb_q <= osd_select_start_i.nb;
+      pass_k_q <= osd_select_start_i.k;
+      pass_col_mask_q <= COLS'(osd_select_start_i.col_mask);
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        pass_lanes_q[lane] <= (Z_W'(lane) < osd_select_start_i.z);
+      end
+      threshold_q <= start_threshold;
+    end else if (osd_select_abort_i) begin
+      pass_busy_q <= 1'b0;
+    end else if (pass_busy_q) begin
+      pass_busy_q <= !(issue_phase && (issue_q + 1'b1 >= issue_total));
+      pass_age_q  <= pass_age_q + 1'b1;
+    end
+  end
+
+  // walk block-columns in cycles 1 to nb
+  assign walk_issue = pass_busy_q && (pass_age_q <= AGE_W'(pass_nb_q));
+  assign walk_col = COL_W'(pass_age_q - 1'b1);
+  assign select_post_col_o = walk_col;
+
+  always_comb begin
+    select_store_support_req_o = '0;
+    select_store_support_req_o.valid = walk_issue;
+    select_store_support_req_o.bank = pass_bank_q;
+    select_store_support_req_o.col = walk_col;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_s1_valid_q <= 1'b0;
+      walk_s2_valid_q <= 1'b0;
+      walk_s3_valid_q <= 1'b0;
+    end else if (osd_select_start_i.valid || osd_select_abort_i) begin
+      walk_s1_valid_q <= 1'b0;
+      walk_s2_valid_q <= 1'b0;
+      walk_s3_valid_q <= 1'b0;
+    end else begin
+      walk_s1_valid_q <= walk_issue;
+      walk_s2_valid_q <= walk_s1_valid_q;
+      walk_s3_valid_q <= walk_s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_issue) begin
+      walk_col_s1_q <= walk_col;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        key_s1_q[lane] <= key_of(post_select_word_i[lane]);
+      end
+    end
+  end
+
+  // lanes below the threshold key, and ties in column order up to the admitted count
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      below_s1[lane] = pass_lanes_q[lane] && ({1'b0, key_s1_q[lane]} < threshold_q);
+      tie_s1[lane]   = pass_lanes_q[lane] && ({1'b0, key_s1_q[lane]} == threshold_q);
+    end
+    tie_prefix_s1 = lane_prefix(tie_s1);
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      select_s1[lane] = below_s1[lane]
+                        || (tie_s1[lane] && (tie_prefix_s1[lane] <= Z_W'(ties_left_q)));
+    end
+    if (tie_prefix_s1[Z_MAX-1] < Z_W'(ties_left_q)) begin
+      ties_taken_s1 = OSD_K_W'(tie_prefix_s1[Z_MAX-1]);
+    end else begin
+      ties_taken_s1 = ties_left_q;
+    end
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      for (int logical = 0; logical < LOGICALS; logical++) begin
+        logical_s1[lane][logical] = store_select_support_rdata_i[logical*Z_MAX+lane]
+                                    && pass_col_mask_q[walk_col_s1_q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ties_left_q <= '0;
+    end else if (osd_select_start_i.valid) begin
+      ties_left_q <= start_ties;
+    end else if (walk_s1_valid_q) begin
+      ties_left_q <= ties_left_q - ties_taken_s1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_s1_valid_q) begin
+      walk_col_s2_q <= walk_col_s1_q;
+      select_s2_q <= select_s1;
+      key_s2_q <= key_s1_q;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        logical_s2_q[lane] <= logical_s1[lane];
+      end
+    end
+  end
+
+  // compact the selected lanes; each moves down by the unselected lanes below it
+  always_comb begin
+    moving_t [Z_MAX-1:0] level;
+    skip_prefix_s2 = lane_prefix(~select_s2_q);
+    taken_s2 = lane_total(select_s2_q);
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      level[lane].valid = select_s2_q[lane];
+      level[lane].skip = LANE_W'(skip_prefix_s2[lane]);
+      level[lane].lane = LANE_W'(lane);
+      level[lane].key = key_s2_q[lane];
+      level[lane].logical = logical_s2_q[lane];
+    end
+    for (int stage = 0; stage < LANE_W; stage++) begin
+      moving_t [Z_MAX-1:0] next;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        next[lane] = '0;
+        if (lane + (1 << stage) < Z_MAX) begin
+          if (level[lane+(1<<stage)].valid && level[lane+(1<<stage)].skip[stage]) begin
+            next[lane] = level[lane+(1<<stage)];
+          end
+        end
+        if (level[lane].valid && !level[lane].skip[stage]) begin
+          next[lane] = level[lane];
+        end
+      end
+      level = next;
+    end
+    moving_s2 = level;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_s2_valid_q) begin
+      walk_col_s3_q <= walk_col_s2_q;
+      taken_s3_q <= OSD_COUNT_W'(taken_s2);
+      for (int slot = 0; slot < COMPACT; slot++) begin
+        packed_s3_q[slot].lane <= moving_s2[slot].lane;
+        packed_s3_q[slot].key <= moving_s2[slot].key;
+        packed_s3_q[slot].logical <= moving_s2[slot].logical;
+      end
+    end
+  end
+
+  // shift the packed records up to the first free slot
+  always_comb begin
+    packed_t [K_MAX-1:0] level;
+    level = '0;
+    for (int slot = 0; slot < COMPACT; slot++) begin
+      level[slot] = packed_s3_q[slot];
+    end
+    for (int stage = 0; stage < OSD_COUNT_W; stage++) begin
+      if (record_count_q[stage]) begin
+        for (int slot = K_MAX - 1; slot >= 0; slot--) begin
+          level[slot] = (slot >= (1 << stage)) ? level[slot-(1<<stage)] : '0;
+        end
+      end
+    end
+    shifted_s3 = level;
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      write_s3[slot] = walk_s3_valid_q
+                       && ((OSD_COUNT_W + 1)'(slot) >= (OSD_COUNT_W + 1)'(record_count_q))
+                       && ((OSD_COUNT_W + 1)'(slot)
+                           < (OSD_COUNT_W + 1)'(record_count_q) + (OSD_COUNT_W + 1)'(taken_s3_q));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_count_q <= '0;
+    end else if (osd_select_start_i.valid) begin
+      record_count_q <= '0;
+    end else if (walk_s3_valid_q) begin
+      record_count_q <= record_count_q + taken_s3_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      if (write_s3[slot]) begin
+        record_q[slot].col <= walk_col_s3_q;
+        record_q[slot].lane <= shifted_s3[slot].lane;
+        record_q[slot].key <= shifted_s3[slot].key;
+        record_q[slot].logical <= shifted_s3[slot].logical;
+      end
+    end
+  end
+
+  // list positions: smaller keys, and equal keys placed earlier in the buffer
+  assign rank_now = pass_busy_q && (pass_age_q == AGE_W'(pass_nb_q) + AGE_W'(RANK_AGE));
+
+  always_comb begin
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      record_valid[slot] = (OSD_COUNT_W'(slot) < record_count_q);
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      logic [K_MAX-1:0] ahead;
+      for (int other = 0; other < K_MAX; other++) begin
+        if (other < slot) begin
+          ahead[other] = (record_q[other].key <= record_q[slot].key);
+        end else if (other > slot) begin
+          ahead[other] = record_valid[other] && (record_q[other].key < record_q[slot].key);
+        end else begin
+          ahead[other] = 1'b0;
+        end
+      end
+      place_next[slot] = OSD_POS_W'(record_total(ahead));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rank_now) begin
+      place_q <= place_next;
+    end
+  end
+
+  // candidate groups, one a cycle
+  assign issue_phase = pass_busy_q && (pass_age_q >= AGE_W'(pass_nb_q) + AGE_W'(ISSUE_AGE));
+  assign issue_now   = issue_phase && (issue_q < issue_total);
+  assign issue_total = ISSUE_W'((pass_k_q + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP));
+
+  always_comb begin
+    group_next = '0;
+    group_next.valid = 1'b1;
+    for (int position = 0; position < OSD_GROUP; position++) begin
+      logic [PLACE_W-1:0] place;
+      place = PLACE_W'(issue_q) * PLACE_W'(OSD_GROUP) + PLACE_W'(position);
+      group_next.cand_valid[position] = (place < PLACE_W'(record_count_q));
+      for (int slot = 0; slot < K_MAX; slot++) begin
+        if (record_valid[slot] && (PLACE_W'(place_q[slot]) == place)) begin
+          group_next.cand[position] = group_next.cand[position] | record_q[slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+      group_q <= '0;
+    end else if (osd_select_start_i.valid || osd_select_abort_i) begin
+      issue_q <= '0;
+      group_q <= '0;
+    end else if (issue_now) begin
+      issue_q <= issue_q + 1'b1;
+      group_q <= group_next;
+    end else begin
+      group_q <= '0;
+    end
+  end
+
+  assign select_build_group_o = group_q;
+
+endmodule
