@@ -25,12 +25,8 @@ module imb_osd_select
     output osd_group_t select_build_group_o
 );
 
-  localparam int unsigned KEYS = 1 << OSD_KEY_W;
   localparam int unsigned THRESHOLD_W = OSD_KEY_W + 1;
-  localparam int unsigned TALLY_W = OSD_K_W;
-  localparam int unsigned TALLY_MAX = (1 << TALLY_W) - 1;
   localparam int unsigned COMPACT = (Z_MAX < K_MAX) ? Z_MAX : K_MAX;
-  localparam int unsigned PLACE_W = OSD_K_W + 1;
   localparam int unsigned ISSUE_W = OSD_K_W - 2;
   localparam int unsigned AGE_W = NB_W + 3;
   localparam int unsigned COLS = 1 << COL_W;
@@ -41,7 +37,6 @@ module imb_osd_select
   typedef logic [OSD_KEY_W-1:0] key_t;
   typedef logic [Z_W-1:0] lane_count_t;
   typedef lane_count_t [Z_MAX-1:0] lane_prefix_t;
-  typedef logic [TALLY_W-1:0] tally_t;
 
   typedef struct packed {
     logic valid;
@@ -94,150 +89,75 @@ module imb_osd_select
     return counts;
   endfunction
 
-  function automatic logic [OSD_POS_W:0] record_total(input logic [K_MAX-1:0] bits);
-    logic [K_MAX-1:0][OSD_POS_W:0] level;
-    for (int record = 0; record < K_MAX; record++) begin
-      level[record] = (OSD_POS_W + 1)'(bits[record]);
-    end
-    for (int width = K_MAX; width > 1; width = (width + 1) / 2) begin
-      for (int i = 0; i < width / 2; i++) begin
-        level[i] = level[2*i] + level[2*i+1];
-      end
-      if (width % 2 == 1) begin
-        level[width/2] = level[width-1];
-      end
-    end
-    return level[0];
-  endfunction
-
-  // first walk
-  logic                                          tap_s1_valid_q;
-  key_t         [      Z_MAX-1:0]                tap_key_s1_q;
-  lane_mask_t                                    tap_active_s1_q;
-  tally_t       [       KEYS-1:0]                tally_q;
-  tally_t       [       KEYS-1:0]                tally_next;
-
   // pass
-  logic                                          pass_busy_q;
-  logic         [      AGE_W-1:0]                pass_age_q;
-  logic                                          pass_bank_q;
-  logic         [       NB_W-1:0]                pass_nb_q;
-  logic         [    OSD_K_W-1:0]                pass_k_q;
-  logic         [       COLS-1:0]                pass_col_mask_q;
-  lane_mask_t                                    pass_lanes_q;
-  logic         [THRESHOLD_W-1:0]                threshold_q;
-  logic         [    OSD_K_W-1:0]                ties_left_q;
-  logic         [THRESHOLD_W-1:0]                start_threshold;
-  logic         [    OSD_K_W-1:0]                start_ties;
-  logic                                          walk_issue;
-  logic         [      COL_W-1:0]                walk_col;
+  logic                                         pass_busy_q;
+  logic         [      AGE_W-1:0]               pass_age_q;
+  logic                                         pass_bank_q;
+  logic         [       NB_W-1:0]               pass_nb_q;
+  logic         [    OSD_K_W-1:0]               pass_k_q;
+  logic         [       COLS-1:0]               pass_col_mask_q;
+  lane_mask_t                                   pass_lanes_q;
+  logic         [THRESHOLD_W-1:0]               threshold_q;
+  logic         [    OSD_K_W-1:0]               ties_left_q;
+  logic         [THRESHOLD_W-1:0]               threshold_key;
+  logic         [    OSD_K_W-1:0]               threshold_ties;
+  logic                                         walk_issue;
+  logic         [      COL_W-1:0]               walk_col;
 
   // s1: keys and support row, lane selection
-  logic                                          walk_s1_valid_q;
-  logic         [      COL_W-1:0]                walk_col_s1_q;
-  key_t         [      Z_MAX-1:0]                key_s1_q;
-  lane_mask_t                                    below_s1;
-  lane_mask_t                                    tie_s1;
-  lane_mask_t                                    select_s1;
-  lane_prefix_t                                  tie_prefix_s1;
-  logic         [   LOGICALS-1:0]                logical_s1      [Z_MAX];
-  logic         [    OSD_K_W-1:0]                ties_taken_s1;
+  logic                                         walk_s1_valid_q;
+  logic         [      COL_W-1:0]               walk_col_s1_q;
+  key_t         [      Z_MAX-1:0]               key_s1_q;
+  lane_mask_t                                   below_s1;
+  lane_mask_t                                   tie_s1;
+  lane_mask_t                                   select_s1;
+  lane_prefix_t                                 tie_prefix_s1;
+  logic         [   LOGICALS-1:0]               logical_s1      [Z_MAX];
+  logic         [    OSD_K_W-1:0]               ties_taken_s1;
 
   // s2: compaction
-  logic                                          walk_s2_valid_q;
-  logic         [      COL_W-1:0]                walk_col_s2_q;
-  lane_mask_t                                    select_s2_q;
-  key_t         [      Z_MAX-1:0]                key_s2_q;
-  logic         [      Z_MAX-1:0][ LOGICALS-1:0] logical_s2_q;
-  lane_prefix_t                                  skip_prefix_s2;
-  moving_t      [      Z_MAX-1:0]                moving_s2;
+  logic                                         walk_s2_valid_q;
+  logic         [      COL_W-1:0]               walk_col_s2_q;
+  lane_mask_t                                   select_s2_q;
+  key_t         [      Z_MAX-1:0]               key_s2_q;
+  logic         [      Z_MAX-1:0][LOGICALS-1:0] logical_s2_q;
+  lane_prefix_t                                 skip_prefix_s2;
+  moving_t      [      Z_MAX-1:0]               moving_s2;
   // a word never adds more than K_MAX records, so the top bit goes unused at full size
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_count_t                                   taken_s2;
+  lane_count_t                                  taken_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // s3: append to the buffer
-  logic                                          walk_s3_valid_q;
-  logic         [      COL_W-1:0]                walk_col_s3_q;
-  packed_t      [    COMPACT-1:0]                packed_s3_q;
-  logic         [OSD_COUNT_W-1:0]                taken_s3_q;
-  packed_t      [      K_MAX-1:0]                shifted_s3;
-  logic         [      K_MAX-1:0]                write_s3;
+  logic                                         walk_s3_valid_q;
+  logic         [      COL_W-1:0]               walk_col_s3_q;
+  packed_t      [    COMPACT-1:0]               packed_s3_q;
+  logic         [OSD_COUNT_W-1:0]               taken_s3_q;
+  packed_t      [      K_MAX-1:0]               shifted_s3;
+  logic         [      K_MAX-1:0]               write_s3;
 
   // buffer, positions and groups
-  osd_cand_t    [      K_MAX-1:0]                record_q;
-  logic         [OSD_COUNT_W-1:0]                record_count_q;
-  logic         [      K_MAX-1:0]                record_valid;
-  logic         [      K_MAX-1:0][OSD_POS_W-1:0] place_q;
-  logic         [      K_MAX-1:0][OSD_POS_W-1:0] place_next;
-  logic                                          issue_phase;
-  logic                                          rank_now;
-  logic                                          issue_now;
-  logic         [    ISSUE_W-1:0]                issue_q;
-  logic         [    ISSUE_W-1:0]                issue_total;
-  osd_group_t                                    group_q;
-  osd_group_t                                    group_next;
+  osd_cand_t    [      K_MAX-1:0]               record_q;
+  logic         [OSD_COUNT_W-1:0]               record_count_q;
+  logic                                         issue_phase;
+  logic                                         rank_now;
+  logic                                         issue_now;
+  logic         [    ISSUE_W-1:0]               issue_q;
+  logic         [    ISSUE_W-1:0]               issue_total;
+  osd_group_t                                   group_q;
 
-  // register the tap
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tap_s1_valid_q <= 1'b0;
-    end else begin
-      tap_s1_valid_q <= core_osd_tap_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (core_osd_tap_valid_i) begin
-      tap_active_s1_q <= core_osd_lane_valid_i;
-      for (int lane = 0; lane < Z_MAX; lane++) begin
-        tap_key_s1_q[lane] <= key_of(core_osd_tap_word_i[lane]);
-      end
-    end
-  end
-
-  // key counters
-  always_comb begin
-    for (int key = 0; key < KEYS; key++) begin
-      lane_mask_t at_most;
-      logic [TALLY_W:0] sum;
-      for (int lane = 0; lane < Z_MAX; lane++) begin
-        at_most[lane] = tap_active_s1_q[lane] && (tap_key_s1_q[lane] <= key_t'(key));
-      end
-      sum = (TALLY_W + 1)'(tally_q[key]) + (TALLY_W + 1)'(lane_total(at_most));
-      tally_next[key] = sum[TALLY_W] ? tally_t'(TALLY_MAX) : sum[TALLY_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tally_q <= '0;
-    end else if (core_osd_tap_clear_i) begin
-      tally_q <= '0;
-    end else if (tap_s1_valid_q) begin
-      tally_q <= tally_next;
-    end
-  end
-
-  // threshold key and admitted ties
-  always_comb begin
-    int unsigned threshold;
-    tally_t below;
-    threshold = 0;
-    below = '0;
-    for (int step = OSD_KEY_W; step >= 0; step--) begin
-      int unsigned next;
-      next = threshold + (1 << step);
-      if (next <= KEYS) begin
-        if (tally_q[OSD_KEY_W'(next-1)] < tally_t'(osd_select_start_i.k)) begin
-          threshold = next;
-          below = tally_q[OSD_KEY_W'(next-1)];
-        end
-      end
-    end
-    start_threshold = THRESHOLD_W'(threshold);
-    start_ties = osd_select_start_i.k - below;
-  end
+  imb_osd_threshold u_threshold (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .core_osd_tap_clear_i    (core_osd_tap_clear_i),
+      .core_osd_tap_valid_i    (core_osd_tap_valid_i),
+      .core_osd_tap_word_i     (core_osd_tap_word_i),
+      .core_osd_lane_valid_i   (core_osd_lane_valid_i),
+      .select_threshold_start_i(osd_select_start_i.valid),
+      .select_threshold_k_i    (osd_select_start_i.k),
+      .threshold_select_key_o  (threshold_key),
+      .threshold_select_ties_o (threshold_ties)
+  );
 
   // pass control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,10 +180,12 @@ module imb_osd_select
       for (int lane = 0; lane < Z_MAX; lane++) begin
         pass_lanes_q[lane] <= (Z_W'(lane) < osd_select_start_i.z);
       end
-      threshold_q <= start_threshold;
     end else if (osd_select_abort_i) begin
       pass_busy_q <= 1'b0;
     end else if (pass_busy_q) begin
+      if (pass_age_q == AGE_W'(1)) begin
+        threshold_q <= threshold_key;
+      end
       pass_busy_q <= !(issue_phase && (issue_q + 1'b1 >= issue_total));
       pass_age_q  <= pass_age_q + 1'b1;
     end
@@ -297,12 +219,12 @@ module imb_osd_select
     end
   end
 
+  // pipeline data loads every cycle and is qualified by the stage valid bits, which saves an
+  // enable mux on each of these flops
   always_ff @(posedge clk_i) begin
-    if (walk_issue) begin
-      walk_col_s1_q <= walk_col;
-      for (int lane = 0; lane < Z_MAX; lane++) begin
-        key_s1_q[lane] <= key_of(post_select_word_i[lane]);
-      end
+    walk_col_s1_q <= walk_col;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      key_s1_q[lane] <= key_of(post_select_word_i[lane]);
     end
   end
 
@@ -333,21 +255,19 @@ module imb_osd_select
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ties_left_q <= '0;
-    end else if (osd_select_start_i.valid) begin
-      ties_left_q <= start_ties;
+    end else if (pass_busy_q && (pass_age_q == AGE_W'(1))) begin
+      ties_left_q <= threshold_ties;
     end else if (walk_s1_valid_q) begin
       ties_left_q <= ties_left_q - ties_taken_s1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (walk_s1_valid_q) begin
-      walk_col_s2_q <= walk_col_s1_q;
-      select_s2_q <= select_s1;
-      key_s2_q <= key_s1_q;
-      for (int lane = 0; lane < Z_MAX; lane++) begin
-        logical_s2_q[lane] <= logical_s1[lane];
-      end
+    walk_col_s2_q <= walk_col_s1_q;
+    select_s2_q <= select_s1;
+    key_s2_q <= key_s1_q;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      logical_s2_q[lane] <= logical_s1[lane];
     end
   end
 
@@ -382,14 +302,12 @@ module imb_osd_select
   end
 
   always_ff @(posedge clk_i) begin
-    if (walk_s2_valid_q) begin
-      walk_col_s3_q <= walk_col_s2_q;
-      taken_s3_q <= OSD_COUNT_W'(taken_s2);
-      for (int slot = 0; slot < COMPACT; slot++) begin
-        packed_s3_q[slot].lane <= moving_s2[slot].lane;
-        packed_s3_q[slot].key <= moving_s2[slot].key;
-        packed_s3_q[slot].logical <= moving_s2[slot].logical;
-      end
+    walk_col_s3_q <= walk_col_s2_q;
+    taken_s3_q <= OSD_COUNT_W'(taken_s2);
+    for (int slot = 0; slot < COMPACT; slot++) begin
+      packed_s3_q[slot].lane <= moving_s2[slot].lane;
+      packed_s3_q[slot].key <= moving_s2[slot].key;
+      packed_s3_q[slot].logical <= moving_s2[slot].logical;
     end
   end
 
@@ -437,71 +355,33 @@ module imb_osd_select
     end
   end
 
-  // list positions: smaller keys, and equal keys placed earlier in the buffer
+  // list positions and candidate groups
   assign rank_now = pass_busy_q && (pass_age_q == AGE_W'(pass_nb_q) + AGE_W'(RANK_AGE));
-
-  always_comb begin
-    for (int slot = 0; slot < K_MAX; slot++) begin
-      record_valid[slot] = (OSD_COUNT_W'(slot) < record_count_q);
-    end
-  end
-
-  always_comb begin
-    for (int slot = 0; slot < K_MAX; slot++) begin
-      logic [K_MAX-1:0] ahead;
-      for (int other = 0; other < K_MAX; other++) begin
-        if (other < slot) begin
-          ahead[other] = (record_q[other].key <= record_q[slot].key);
-        end else if (other > slot) begin
-          ahead[other] = record_valid[other] && (record_q[other].key < record_q[slot].key);
-        end else begin
-          ahead[other] = 1'b0;
-        end
-      end
-      place_next[slot] = OSD_POS_W'(record_total(ahead));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rank_now) begin
-      place_q <= place_next;
-    end
-  end
-
-  // candidate groups, one a cycle
   assign issue_phase = pass_busy_q && (pass_age_q >= AGE_W'(pass_nb_q) + AGE_W'(ISSUE_AGE));
-  assign issue_now   = issue_phase && (issue_q < issue_total);
+  assign issue_now = issue_phase && (issue_q < issue_total);
   assign issue_total = ISSUE_W'((pass_k_q + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP));
-
-  always_comb begin
-    group_next = '0;
-    group_next.valid = 1'b1;
-    for (int position = 0; position < OSD_GROUP; position++) begin
-      logic [PLACE_W-1:0] place;
-      place = PLACE_W'(issue_q) * PLACE_W'(OSD_GROUP) + PLACE_W'(position);
-      group_next.cand_valid[position] = (place < PLACE_W'(record_count_q));
-      for (int slot = 0; slot < K_MAX; slot++) begin
-        if (record_valid[slot] && (PLACE_W'(place_q[slot]) == place)) begin
-          group_next.cand[position] = group_next.cand[position] | record_q[slot];
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= '0;
-      group_q <= '0;
     end else if (osd_select_start_i.valid || osd_select_abort_i) begin
       issue_q <= '0;
-      group_q <= '0;
     end else if (issue_now) begin
       issue_q <= issue_q + 1'b1;
-      group_q <= group_next;
-    end else begin
-      group_q <= '0;
     end
   end
+
+  imb_osd_rank u_rank (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .select_rank_records_i(record_q),
+      .select_rank_count_i  (record_count_q),
+      .select_rank_start_i  (rank_now),
+      .select_rank_issue_i  (issue_now),
+      .select_rank_group_i  (issue_q),
+      .select_rank_clear_i  (osd_select_start_i.valid || osd_select_abort_i),
+      .rank_select_group_o  (group_q)
+  );
 
   assign select_build_group_o = group_q;
 

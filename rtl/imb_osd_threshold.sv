@@ -1,0 +1,365 @@
+module imb_osd_threshold
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       core_osd_tap_clear_i,
+    input logic       core_osd_tap_valid_i,
+    input post_word_t core_osd_tap_word_i,
+    input lane_mask_t core_osd_lane_valid_i,
+
+    input logic               select_threshold_start_i,
+    input logic [OSD_K_W-1:0] select_threshold_k_i,
+
+    output logic [OSD_KEY_W:0] threshold_select_key_o,
+    output logic [OSD_K_W-1:0] threshold_select_ties_o
+);
+
+  // keys split into a coarse bin and a fine value within it
+  localparam int unsigned BIN_W = 3;
+  localparam int unsigned FINE_W = OSD_KEY_W - BIN_W;
+  localparam int unsigned BINS = 1 << BIN_W;
+  localparam int unsigned FINES = 1 << FINE_W;
+  localparam int unsigned COUNT_W = OSD_K_W;
+  localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam int unsigned STORE_W = $clog2(K_MAX + 1);
+  localparam int unsigned STORE_SKIP_W = (K_MAX > 1) ? $clog2(K_MAX) : 1;
+  localparam int unsigned ARRIVALS = (Z_MAX < K_MAX) ? Z_MAX : K_MAX;
+
+  typedef logic [OSD_KEY_W-1:0] key_t;
+  typedef logic [BIN_W:0] bin_t;
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [Z_W-1:0] lane_count_t;
+  typedef lane_count_t [Z_MAX-1:0] lane_prefix_t;
+  typedef logic [STORE_W-1:0] store_count_t;
+  typedef store_count_t [K_MAX-1:0] store_prefix_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [LANE_W-1:0] skip;
+    key_t key;
+  } lane_move_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [STORE_SKIP_W-1:0] skip;
+    key_t key;
+  } store_move_t;
+
+  function automatic key_t key_of(input post_t value);
+    return value[POST_W-1] ? OSD_KEY_W'(-value) : OSD_KEY_W'(value);
+  endfunction
+
+  function automatic count_t saturated(input logic [COUNT_W:0] sum);
+    return sum[COUNT_W] ? count_t'(COUNT_MAX) : sum[COUNT_W-1:0];
+  endfunction
+
+  function automatic lane_count_t lane_total(input lane_mask_t bits);
+    lane_count_t [Z_MAX-1:0] level;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      level[lane] = Z_W'(bits[lane]);
+    end
+    for (int width = Z_MAX; width > 1; width = (width + 1) / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+      if (width % 2 == 1) begin
+        level[width/2] = level[width-1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic lane_prefix_t lane_prefix(input lane_mask_t bits);
+    lane_prefix_t counts;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      counts[lane] = Z_W'(bits[lane]);
+    end
+    for (int span = 1; span < Z_MAX; span = span * 2) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if ((lane / span) % 2 == 1) begin
+          counts[lane] = counts[lane] + counts[(lane/span)*span-1];
+        end
+      end
+    end
+    return counts;
+  endfunction
+
+  function automatic store_prefix_t store_prefix(input logic [K_MAX-1:0] bits);
+    store_prefix_t counts;
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      counts[slot] = STORE_W'(bits[slot]);
+    end
+    for (int span = 1; span < K_MAX; span = span * 2) begin
+      for (int slot = 0; slot < K_MAX; slot++) begin
+        if ((slot / span) % 2 == 1) begin
+          counts[slot] = counts[slot] + counts[(slot/span)*span-1];
+        end
+      end
+    end
+    return counts;
+  endfunction
+
+  // s1: tapped keys
+  logic                       tap_s1_valid_q;
+  key_t         [  Z_MAX-1:0] tap_key_s1_q;
+  lane_mask_t                 tap_active_s1_q;
+  count_t       [   BINS-1:0] coarse_q;
+  count_t       [   BINS-1:0] coarse_next;
+  bin_t                       crossing_next;
+
+  // s2: key store and fine counters of the crossing bin
+  logic                       tap_s2_valid_q;
+  key_t         [  Z_MAX-1:0] tap_key_s2_q;
+  lane_mask_t                 tap_active_s2_q;
+  bin_t                       crossing_s2_q;
+  key_t         [  K_MAX-1:0] store_q;
+  store_count_t               store_count_q;
+  key_t         [  K_MAX-1:0] store_next;
+  store_count_t               store_count_next;
+  bin_t                       fine_bin_q;
+  count_t       [  FINES-1:0] fine_q;
+  count_t       [  FINES-1:0] fine_next;
+  bin_t                       store_bin;
+  count_t       [  FINES-1:0] store_fine;
+
+  // threshold search
+  bin_t                       search_bin_q;
+  count_t                     search_base_q;
+  logic         [OSD_K_W-1:0] search_k_q;
+  bin_t                       start_bin;
+  count_t                     start_base;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_s1_valid_q <= 1'b0;
+      tap_s2_valid_q <= 1'b0;
+    end else begin
+      tap_s1_valid_q <= core_osd_tap_valid_i;
+      tap_s2_valid_q <= tap_s1_valid_q && !core_osd_tap_clear_i;
+    end
+  end
+
+  // tap data loads every cycle without an enable; the valid bits qualify it
+  always_ff @(posedge clk_i) begin
+    tap_active_s1_q <= core_osd_lane_valid_i;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      tap_key_s1_q[lane] <= key_of(core_osd_tap_word_i[lane]);
+    end
+    tap_active_s2_q <= tap_active_s1_q;
+    tap_key_s2_q <= tap_key_s1_q;
+  end
+
+  // coarse counters, and the least bin that holds K_MAX keys
+  always_comb begin
+    crossing_next = bin_t'(BINS);
+    for (int bin = BINS - 1; bin >= 0; bin--) begin
+      lane_mask_t at_most;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        at_most[lane] = tap_active_s1_q[lane] && (bin_t'(tap_key_s1_q[lane][OSD_KEY_W-1:FINE_W]) <= bin_t'(bin));
+      end
+      coarse_next[bin] =
+          saturated((COUNT_W + 1)'(coarse_q[bin]) + (COUNT_W + 1)'(lane_total(at_most)));
+      if (coarse_next[bin] >= count_t'(K_MAX)) begin
+        crossing_next = bin_t'(bin);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coarse_q <= '0;
+      crossing_s2_q <= bin_t'(BINS);
+    end else if (core_osd_tap_clear_i) begin
+      coarse_q <= '0;
+      crossing_s2_q <= bin_t'(BINS);
+    end else if (tap_s1_valid_q) begin
+      coarse_q <= coarse_next;
+      crossing_s2_q <= crossing_next;
+    end
+  end
+
+  // Keys below the crossing bin are fewer than K_MAX and are kept as they are, so the fine
+  // counters of a lower bin can be rebuilt when the crossing moves down to it.
+  always_comb begin
+    store_move_t [K_MAX-1:0] kept;
+    lane_move_t [Z_MAX-1:0] arrived;
+    key_t [K_MAX-1:0] appended;
+    logic [K_MAX-1:0] live;
+    lane_mask_t fresh;
+    store_prefix_t live_skip;
+    lane_prefix_t fresh_skip;
+    store_count_t live_total;
+
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      live[slot] = (STORE_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) < crossing_s2_q);
+    end
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      fresh[lane] = tap_active_s2_q[lane] && (bin_t'(tap_key_s2_q[lane][OSD_KEY_W-1:FINE_W]) < crossing_s2_q);
+    end
+    live_skip  = store_prefix(~live);
+    fresh_skip = lane_prefix(~fresh);
+    live_total = STORE_W'(K_MAX) - live_skip[K_MAX-1];
+
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      kept[slot].valid = live[slot];
+      kept[slot].skip  = STORE_SKIP_W'(live_skip[slot]);
+      kept[slot].key   = store_q[slot];
+    end
+    for (int stage = 0; stage < STORE_SKIP_W; stage++) begin
+      store_move_t [K_MAX-1:0] next;
+      for (int slot = 0; slot < K_MAX; slot++) begin
+        next[slot] = '0;
+        if (slot + (1 << stage) < K_MAX) begin
+          if (kept[slot+(1<<stage)].valid && kept[slot+(1<<stage)].skip[stage]) begin
+            next[slot] = kept[slot+(1<<stage)];
+          end
+        end
+        if (kept[slot].valid && !kept[slot].skip[stage]) begin
+          next[slot] = kept[slot];
+        end
+      end
+      kept = next;
+    end
+
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      arrived[lane].valid = fresh[lane];
+      arrived[lane].skip  = LANE_W'(fresh_skip[lane]);
+      arrived[lane].key   = tap_key_s2_q[lane];
+    end
+    for (int stage = 0; stage < LANE_W; stage++) begin
+      lane_move_t [Z_MAX-1:0] next;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        next[lane] = '0;
+        if (lane + (1 << stage) < Z_MAX) begin
+          if (arrived[lane+(1<<stage)].valid && arrived[lane+(1<<stage)].skip[stage]) begin
+            next[lane] = arrived[lane+(1<<stage)];
+          end
+        end
+        if (arrived[lane].valid && !arrived[lane].skip[stage]) begin
+          next[lane] = arrived[lane];
+        end
+      end
+      arrived = next;
+    end
+
+    // new keys go behind the kept ones
+    appended = '0;
+    for (int slot = 0; slot < ARRIVALS; slot++) begin
+      appended[slot] = arrived[slot].key;
+    end
+    for (int stage = 0; stage < STORE_W; stage++) begin
+      if (live_total[stage]) begin
+        for (int slot = K_MAX - 1; slot >= 0; slot--) begin
+          appended[slot] = (slot >= (1 << stage)) ? appended[slot-(1<<stage)] : '0;
+        end
+      end
+    end
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      store_next[slot] = (STORE_W'(slot) < live_total) ? kept[slot].key : appended[slot];
+    end
+    store_count_next = live_total + STORE_W'(Z_MAX - fresh_skip[Z_MAX-1]);
+  end
+
+  // fine counters; the store also serves the threshold search, which never meets a tap
+  assign store_bin = tap_s2_valid_q ? crossing_s2_q : search_bin_q;
+
+  always_comb begin
+    for (int fine = 0; fine < FINES; fine++) begin
+      lane_mask_t matched;
+      logic [K_MAX-1:0] stored;
+      store_prefix_t stored_prefix;
+      count_t previous;
+      for (int slot = 0; slot < K_MAX; slot++) begin
+        stored[slot] = (STORE_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) == store_bin) &&
+            (store_q[slot][FINE_W-1:0] <= FINE_W'(fine));
+      end
+      stored_prefix = store_prefix(stored);
+      store_fine[fine] = count_t'(stored_prefix[K_MAX-1]);
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        matched[lane] = tap_active_s2_q[lane] && (bin_t'(tap_key_s2_q[lane][OSD_KEY_W-1:FINE_W]) == crossing_s2_q) &&
+            (tap_key_s2_q[lane][FINE_W-1:0] <= FINE_W'(fine));
+      end
+      previous = (crossing_s2_q == fine_bin_q) ? fine_q[fine] : store_fine[fine];
+      fine_next[fine] = saturated((COUNT_W + 1)'(previous) + (COUNT_W + 1)'(lane_total(matched)));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_count_q <= '0;
+      fine_bin_q <= bin_t'(BINS);
+    end else if (core_osd_tap_clear_i) begin
+      store_count_q <= '0;
+      fine_bin_q <= bin_t'(BINS);
+    end else if (tap_s2_valid_q) begin
+      store_count_q <= store_count_next;
+      fine_bin_q <= crossing_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tap_s2_valid_q) begin
+      store_q <= store_next;
+      fine_q  <= fine_next;
+    end
+  end
+
+  // start cycle: the bin of the K-th key and the keys below it
+  always_comb begin
+    start_bin  = bin_t'(BINS);
+    start_base = '0;
+    for (int bin = BINS - 1; bin >= 0; bin--) begin
+      if (coarse_q[bin] >= count_t'(select_threshold_k_i)) begin
+        start_bin  = bin_t'(bin);
+        start_base = (bin > 0) ? coarse_q[bin-1] : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_bin_q <= '0;
+      search_base_q <= '0;
+      search_k_q <= '0;
+    end else begin
+      if (select_threshold_start_i) begin
+        search_bin_q  <= start_bin;
+        search_base_q <= start_base;
+        search_k_q    <= select_threshold_k_i;
+      end
+    end
+  end
+
+  // next cycle: the fine value of the K-th key within its bin
+  always_comb begin
+    count_t [FINES-1:0] in_bin;
+    logic [FINES-1:0] short;
+    count_t below;
+    logic [FINE_W:0] fine_key;
+
+    in_bin = (search_bin_q == fine_bin_q) ? fine_q : store_fine;
+    for (int fine = 0; fine < FINES; fine++) begin
+      short[fine] = ((COUNT_W + 1)'(search_base_q) + (COUNT_W + 1)'(in_bin[fine]))
+                    < (COUNT_W + 1)'(search_k_q);
+    end
+    fine_key = '0;
+    below = search_base_q;
+    for (int fine = 0; fine < FINES; fine++) begin
+      if (short[fine]) begin
+        fine_key = (FINE_W + 1)'(fine + 1);
+        below = search_base_q + in_bin[fine];
+      end
+    end
+
+    if (search_bin_q == bin_t'(BINS)) begin
+      threshold_select_key_o = (OSD_KEY_W + 1)'(1 << OSD_KEY_W);
+    end else begin
+      threshold_select_key_o = (OSD_KEY_W + 1)'(search_bin_q) * (OSD_KEY_W + 1)'(FINES)
+                               + (OSD_KEY_W + 1)'(fine_key);
+    end
+    threshold_select_ties_o = search_k_q - below;
+  end
+
+endmodule
