@@ -21,8 +21,10 @@ SYNTH_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
 # The script writes the netlist and, beside it, timing.rpt with the worst path of each kind
 # (register or input port to register or output port), estimate.rpt and timing_paths.rpt.
 SYNTH_THREADS ?= 4
-SYNTH_CMD = gatesyn tools/synth.tcl -top imb_top $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
-            -sdc syn/imb_top.sdc -define IMB_SRAM_MACROS -threads $(SYNTH_THREADS)
+SYNTH_TOP ?= imb_top
+SYNTH_SDC ?= syn/imb_top.sdc
+SYNTH_CMD = gatesyn tools/synth.tcl -top $(SYNTH_TOP) $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
+            -sdc $(SYNTH_SDC) -define IMB_SRAM_MACROS -threads $(SYNTH_THREADS)
 
 # layout build: synthesis for the layout flow, with the stage files that guide the equivalence checker
 PNR_CORES ?= 5
