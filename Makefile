@@ -2,6 +2,10 @@ BUILD ?= build
 PYTHON ?= python3
 SEED ?= 1
 
+# top of make synth: the block, or one unit on its own with the unit constraints
+SYNTH_TOP ?= imb_top
+SYNTH_SDC ?= $(if $(filter imb_top,$(SYNTH_TOP)),syn/imb_top.sdc,syn/imb_unit.sdc)
+
 include tools/tools.mk
 
 RTL_F := rtl/imb.f
@@ -101,13 +105,14 @@ $(FORMAL_EXTRA:%=formal-extra-%): formal-extra-%: dv/formal/extra/%.sby
 	mkdir -p $(BUILD)/formal-extra
 	sby -f --prefix $(BUILD)/formal-extra/$* $<
 
-# full-size synthesis at the slow corner: netlist, area and the timing report of each kind of path
+# full-size synthesis at the slow corner: netlist, area and the timing report of each kind of path;
+# SYNTH_TOP=imb_osd (or another unit) synthesizes that unit alone
 TIMING_SECTIONS := 'register to register' 'input to register' 'register to output' 'input to output'
 
 synth:
 	mkdir -p $(BUILD)/synth
 	rm -f $(BUILD)/synth/timing.rpt
-	$(SYNTH_CMD) -o $(BUILD)/synth/imb_top.v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || (tail -n 20 $(BUILD)/synth/synth.log; exit 1)
+	$(SYNTH_CMD) -o $(BUILD)/synth/$(SYNTH_TOP).v -f $(RTL_F) > $(BUILD)/synth/synth.log 2>&1 || (tail -n 20 $(BUILD)/synth/synth.log; exit 1)
 	tail -n 40 $(BUILD)/synth/synth.log
 	for section in $(TIMING_SECTIONS); do \
 	  grep -qx "$$section" $(BUILD)/synth/timing.rpt || { echo "timing report: no section $$section"; exit 1; }; \
