@@ -11,6 +11,11 @@ rtl/imb_scheduler.sv
 rtl/imb_convergence.sv
 rtl/imb_core_carry.sv
 rtl/imb_core_attempt.sv
+rtl/imb_osd_select.sv
+rtl/imb_osd_build.sv
+rtl/imb_osd_elim.sv
+rtl/imb_osd_sweep.sv
+rtl/imb_osd.sv
 rtl/imb_core.sv
 rtl/imb_ingest_slice.sv
 rtl/imb_ingest.sv

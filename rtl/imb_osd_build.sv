@@ -1,0 +1,177 @@
+module imb_osd_build
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // job fields, registered at the start
+    input logic                    osd_build_start_i,
+    input logic       [  MB_W-1:0] core_build_mb_i,
+    input logic       [   Z_W-1:0] core_build_z_i,
+    input logic       [NB_MAX-1:0] core_build_col_mask_i,
+    input row_slots_t [MB_MAX-1:0] core_build_rows_i,
+
+    // candidate groups from selection, loaded one cycle later
+    input osd_group_t select_build_group_i,
+
+    // load of group g into the elimination, then the patch pass over the records
+    input  logic             [OSD_GROUPS-1:0] osd_build_load_i,
+    input  logic             [OSD_GROUPS-1:0] osd_build_patch_i,
+    output logic             [OSD_GROUPS-1:0] build_elim_load_o,
+    output logic             [ OSD_GROUP-1:0] build_elim_valid_o,
+    output window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_o,
+
+    // records in list order
+    output logic             [K_MAX-1:0][OSD_KEY_W-1:0] build_sweep_key_o,
+    output logic             [K_MAX-1:0][ LOGICALS-1:0] build_sweep_logical_o,
+    input  logic             [K_MAX-1:0]                sweep_build_winner_i,
+    output window_syndrome_t                            build_osd_patch_o
+);
+
+  localparam int unsigned COLS = 1 << COL_W;
+  localparam int unsigned LANE_SUM_W = Z_W + 1;
+
+  typedef struct packed {
+    logic valid;
+    osd_cand_t cand;
+  } record_t;
+
+  // job fields; the slot table itself is held by the core for the whole pass
+  logic             [   MB_MAX-1:0] row_active_q;
+  logic             [      Z_W-1:0] z_q;
+  logic             [     COLS-1:0] col_mask_q;
+
+  // selection group, then the records
+  logic             [OSD_GROUP-1:0] cand_valid_s1_q;
+  osd_cand_t        [OSD_GROUP-1:0] cand_s1_q;
+  record_t          [    K_MAX-1:0] record_q;
+
+  // column builders
+  logic                             patch_pass;
+  record_t          [OSD_GROUP-1:0] source;
+  window_syndrome_t [OSD_GROUP-1:0] column;
+  window_syndrome_t                 patch_sum;
+  window_syndrome_t                 patch_q;
+
+  always_ff @(posedge clk_i) begin
+    if (osd_build_start_i) begin
+      for (int unsigned row = 0; row < MB_MAX; row++) begin
+        row_active_q[row] <= (MB_W'(row) < core_build_mb_i);
+      end
+      z_q <= core_build_z_i;
+      col_mask_q <= COLS'(core_build_col_mask_i);
+    end
+  end
+
+  // group register
+  always_ff @(posedge clk_i) begin
+    if (select_build_group_i.valid) begin
+      cand_valid_s1_q <= select_build_group_i.cand_valid;
+      cand_s1_q <= select_build_group_i.cand;
+    end
+  end
+
+  // records
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q <= '0;
+    end else if (osd_build_start_i) begin
+      record_q <= '0;
+    end else begin
+      for (int unsigned position = 0; position < K_MAX; position++) begin
+        if (osd_build_load_i[position/OSD_GROUP]) begin
+          record_q[position].valid <= cand_valid_s1_q[position%OSD_GROUP];
+          record_q[position].cand <= cand_valid_s1_q[position%OSD_GROUP]
+              ? cand_s1_q[position%OSD_GROUP] : '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned position = 0; position < K_MAX; position++) begin
+      build_sweep_key_o[position] = record_q[position].cand.key;
+      build_sweep_logical_o[position] = record_q[position].cand.logical;
+    end
+  end
+
+  // the patch pass takes the winner's committed candidates
+  assign patch_pass = (osd_build_patch_i != '0);
+
+  always_comb begin
+    source = '0;
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      if (patch_pass) begin
+        for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+          if (osd_build_patch_i[group] && (group * OSD_GROUP + offset < K_MAX)) begin
+            source[offset] = record_q[group*OSD_GROUP+offset];
+            source[offset].valid = record_q[group*OSD_GROUP+offset].valid
+                && sweep_build_winner_i[group*OSD_GROUP+offset]
+                && col_mask_q[record_q[group*OSD_GROUP+offset].cand.col];
+          end
+        end
+      end else begin
+        source[offset].valid = cand_valid_s1_q[offset];
+        source[offset].cand  = cand_s1_q[offset];
+      end
+    end
+  end
+
+  // check (b, (i - s) mod Z) for every connected block-row b
+  always_comb begin
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      for (int unsigned row = 0; row < MB_MAX; row++) begin
+        logic connect;
+        logic [SHIFT_W-1:0] shift;
+        logic [LANE_SUM_W-1:0] check_lane;
+        connect = 1'b0;
+        shift   = '0;
+        for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+          if (core_build_rows_i[row][slot].valid && (core_build_rows_i[row][slot].col == source[offset].cand.col)) begin
+            connect = 1'b1;
+            shift   = shift | core_build_rows_i[row][slot].shift;
+          end
+        end
+        if (source[offset].cand.lane >= shift) begin
+          check_lane = LANE_SUM_W'(source[offset].cand.lane) - LANE_SUM_W'(shift);
+        end else begin
+          check_lane = LANE_SUM_W'(source[offset].cand.lane) + LANE_SUM_W'(z_q) - LANE_SUM_W'(shift);
+        end
+        for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+          column[offset][row][lane] = source[offset].valid && row_active_q[row] && connect
+              && (check_lane == LANE_SUM_W'(lane));
+        end
+      end
+    end
+  end
+
+  assign build_elim_load_o   = osd_build_load_i;
+  assign build_elim_column_o = column;
+
+  always_comb begin
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      build_elim_valid_o[offset] = source[offset].valid;
+    end
+  end
+
+  // patch accumulation
+  always_comb begin
+    patch_sum = patch_q;
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      patch_sum = patch_sum ^ column[offset];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patch_q <= '0;
+    end else if (osd_build_start_i) begin
+      patch_q <= '0;
+    end else if (patch_pass) begin
+      patch_q <= patch_sum;
+    end
+  end
+
+  assign build_osd_patch_o = patch_q;
+
+endmodule

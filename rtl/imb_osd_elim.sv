@@ -1,0 +1,176 @@
+module imb_osd_elim
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic             osd_elim_start_i,
+    input logic             osd_elim_abort_i,
+    input window_syndrome_t core_elim_residual_i,
+
+    // columns of one candidate group, list order
+    input logic             [OSD_GROUPS-1:0] build_elim_load_i,
+    input logic             [ OSD_GROUP-1:0] build_elim_valid_i,
+    input window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_i,
+
+    // one candidate a step, then the result
+    input  logic                                osd_elim_step_i,
+    input  logic                                osd_elim_finish_i,
+    input  logic [  OSD_ORDER_W-1:0]            osd_elim_order_i,
+    output logic                                elim_sweep_valid_o,
+    output logic                                elim_sweep_solved_o,
+    output logic [        K_MAX-1:0]            elim_sweep_x0_o,
+    output logic [OSD_ORDER_MAX-1:0][K_MAX-1:0] elim_sweep_dep_o,
+    output logic [OSD_ORDER_MAX-1:0]            elim_sweep_dep_valid_o
+);
+
+  localparam int unsigned DEP_COUNT_W = $clog2(OSD_ORDER_MAX + 1);
+
+  typedef logic [CHECKS-1:0] column_t;
+  typedef logic [K_MAX-1:0] combination_t;
+
+  // lowest set bit, one-hot, by a log-depth prefix or
+  function automatic column_t lowest_set(input column_t value);
+    column_t below;
+    below = value << 1;
+    for (int unsigned span = 1; span < CHECKS; span = span << 1) begin
+      below = below | (below << span);
+    end
+    return value & ~below;
+  endfunction
+
+  // candidate columns, position 0 is the current step
+  column_t      [        K_MAX-1:0] column_q;
+  combination_t [        K_MAX-1:0] combination_q;
+  logic         [        K_MAX-1:0] valid_q;
+
+  // residual and its combination, x0 once eliminated
+  column_t                          residual_q;
+  combination_t                     residual_combination_q;
+
+  // first non-pivots and their dependencies
+  combination_t [OSD_ORDER_MAX-1:0] dep_q;
+  logic         [  DEP_COUNT_W-1:0] dep_count_q;
+
+  logic                             result_valid_q;
+  logic                             solved_q;
+  logic         [OSD_ORDER_MAX-1:0] dep_valid_q;
+
+  // step
+  column_t                          current;
+  column_t                          pivot_check;
+  logic                             nonpivot;
+  logic         [        K_MAX-1:0] hit;
+  logic                             residual_hit;
+  logic         [  DEP_COUNT_W-1:0] order_count;
+
+  assign current = column_q[0];
+  assign pivot_check = valid_q[0] ? lowest_set(current) : '0;
+  assign nonpivot = valid_q[0] && (current == '0);
+
+  // every earlier pivot check is already clear in the current column, so any set bit qualifies
+  always_comb begin
+    hit[0] = 1'b0;
+    for (int unsigned position = 1; position < K_MAX; position++) begin
+      hit[position] = |(column_q[position] & pivot_check);
+    end
+  end
+
+  assign residual_hit = |(residual_q & pivot_check);
+
+  // columns and their combinations move down one position a step
+  always_ff @(posedge clk_i) begin
+    for (int unsigned position = 0; position < K_MAX; position++) begin
+      if (build_elim_load_i[position/OSD_GROUP]) begin
+        column_q[position] <= column_t'(build_elim_column_i[position%OSD_GROUP]);
+        combination_q[position] <= combination_t'(1) << position;
+      end else if (osd_elim_step_i) begin
+        if (position + 1 < K_MAX) begin
+          column_q[position] <= column_q[position+1] ^ (hit[position+1] ? current : '0);
+          combination_q[position] <= combination_q[position+1]
+              ^ (hit[position+1] ? combination_q[0] : '0);
+        end else begin
+          column_q[position] <= '0;
+          combination_q[position] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (osd_elim_start_i) begin
+      valid_q <= '0;
+    end else begin
+      for (int unsigned position = 0; position < K_MAX; position++) begin
+        if (build_elim_load_i[position/OSD_GROUP]) begin
+          valid_q[position] <= build_elim_valid_i[position%OSD_GROUP];
+        end else if (osd_elim_step_i) begin
+          valid_q[position] <= (position + 1 < K_MAX) ? valid_q[position+1] : 1'b0;
+        end
+      end
+    end
+  end
+
+  // residual
+  always_ff @(posedge clk_i) begin
+    if (osd_elim_start_i) begin
+      residual_q <= column_t'(core_elim_residual_i);
+      residual_combination_q <= '0;
+    end else if (osd_elim_step_i && residual_hit) begin
+      residual_q <= residual_q ^ current;
+      residual_combination_q <= residual_combination_q ^ combination_q[0];
+    end
+  end
+
+  // dependencies of the first non-pivots
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dep_count_q <= '0;
+    end else if (osd_elim_start_i) begin
+      dep_count_q <= '0;
+    end else if (osd_elim_step_i && nonpivot && (dep_count_q < DEP_COUNT_W'(OSD_ORDER_MAX))) begin
+      dep_count_q <= dep_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned index = 0; index < OSD_ORDER_MAX; index++) begin
+      if (osd_elim_step_i && nonpivot && (dep_count_q == DEP_COUNT_W'(index))) begin
+        dep_q[index] <= combination_q[0];
+      end
+    end
+  end
+
+  // result: success, x0 and the dependencies of the sweep
+  assign order_count = (DEP_COUNT_W'(osd_elim_order_i) < dep_count_q)
+      ? DEP_COUNT_W'(osd_elim_order_i) : dep_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      solved_q <= 1'b0;
+      dep_valid_q <= '0;
+    end else if (osd_elim_start_i || osd_elim_abort_i) begin
+      result_valid_q <= 1'b0;
+      solved_q <= 1'b0;
+      dep_valid_q <= '0;
+    end else begin
+      result_valid_q <= osd_elim_finish_i;
+      if (osd_elim_finish_i) begin
+        solved_q <= (residual_q == '0);
+        for (int unsigned index = 0; index < OSD_ORDER_MAX; index++) begin
+          dep_valid_q[index] <= (DEP_COUNT_W'(index) < order_count);
+        end
+      end
+    end
+  end
+
+  assign elim_sweep_valid_o = result_valid_q;
+  assign elim_sweep_solved_o = solved_q;
+  assign elim_sweep_x0_o = residual_combination_q;
+  assign elim_sweep_dep_o = dep_q;
+  assign elim_sweep_dep_valid_o = dep_valid_q;
+
+endmodule

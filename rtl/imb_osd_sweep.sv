@@ -1,0 +1,225 @@
+module imb_osd_sweep
+  import imb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic osd_sweep_start_i,
+    input logic osd_sweep_abort_i,
+
+    // elimination result, held until the next start
+    input logic                                elim_sweep_valid_i,
+    input logic                                elim_sweep_solved_i,
+    input logic [        K_MAX-1:0]            elim_sweep_x0_i,
+    input logic [OSD_ORDER_MAX-1:0][K_MAX-1:0] elim_sweep_dep_i,
+    input logic [OSD_ORDER_MAX-1:0]            elim_sweep_dep_valid_i,
+
+    // records in list order
+    input logic [K_MAX-1:0][OSD_KEY_W-1:0] build_sweep_key_i,
+    input logic [K_MAX-1:0][ LOGICALS-1:0] build_sweep_logical_i,
+
+    // winner, then its logical parity one cycle later
+    output logic [       K_MAX-1:0] sweep_build_winner_o,
+    output logic                    sweep_osd_solved_o,
+    output logic [  OSD_COST_W-1:0] sweep_osd_cost_o,
+    output logic [CORRECTION_W-1:0] sweep_osd_correction_o
+);
+
+  localparam int unsigned PAIRS = OSD_SOLUTIONS - 1 - OSD_ORDER_MAX;
+  localparam int unsigned PARTIAL_W = OSD_KEY_W + $clog2(OSD_GROUP);
+  localparam int unsigned INDEX_W = $clog2(OSD_SOLUTIONS);
+  localparam int unsigned LEAVES = 1 << INDEX_W;
+
+  typedef logic [K_MAX-1:0] solution_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [OSD_COST_W-1:0] cost;
+    logic [INDEX_W-1:0] index;
+  } entry_t;
+
+  // pairs (a, b) in sweep order
+  function automatic int unsigned pair_first(input int unsigned pair);
+    int unsigned count;
+    pair_first = 0;
+    count = 0;
+    for (int unsigned a = 0; a < OSD_ORDER_MAX; a++) begin
+      for (int unsigned b = a + 1; b < OSD_ORDER_MAX; b++) begin
+        if (count == pair) begin
+          pair_first = a;
+        end
+        count++;
+      end
+    end
+  endfunction
+
+  function automatic int unsigned pair_second(input int unsigned pair);
+    int unsigned count;
+    pair_second = 0;
+    count = 0;
+    for (int unsigned a = 0; a < OSD_ORDER_MAX; a++) begin
+      for (int unsigned b = a + 1; b < OSD_ORDER_MAX; b++) begin
+        if (count == pair) begin
+          pair_second = b;
+        end
+        count++;
+      end
+    end
+  endfunction
+
+  // solutions
+  solution_t [       LEAVES-1:0]                                solution;
+  logic      [OSD_SOLUTIONS-1:0]                                solution_valid;
+
+  // stage 1: sums of each group of eight keys
+  logic                                                         sweep_s1_valid_q;
+  logic      [OSD_SOLUTIONS-1:0]                                solution_valid_s1_q;
+  logic      [OSD_SOLUTIONS-1:0][OSD_GROUPS-1:0][PARTIAL_W-1:0] partial_s1;
+  logic      [OSD_SOLUTIONS-1:0][OSD_GROUPS-1:0][PARTIAL_W-1:0] partial_s1_q;
+
+  // stage 2: costs
+  logic                                                         sweep_s2_valid_q;
+  entry_t    [OSD_SOLUTIONS-1:0]                                entry_s2_q;
+  entry_t    [OSD_SOLUTIONS-1:0]                                entry_s1;
+
+  // stage 3: least cost, the earliest of equal costs
+  logic                                                         sweep_s3_valid_q;
+  logic      [      INDEX_W-1:0]                                best_index_s2;
+  logic      [   OSD_COST_W-1:0]                                best_cost_s2;
+  solution_t                                                    winner_s3_q;
+  logic                                                         solved_s3_q;
+  logic      [   OSD_COST_W-1:0]                                cost_s3_q;
+
+  // stage 4: logical parity of the winner
+  logic      [ CORRECTION_W-1:0]                                correction_s4;
+  logic      [ CORRECTION_W-1:0]                                correction_s4_q;
+
+  always_comb begin
+    solution = '0;
+    solution[0] = elim_sweep_x0_i;
+    solution_valid[0] = 1'b1;
+    for (int unsigned a = 0; a < OSD_ORDER_MAX; a++) begin
+      solution[1+a] = elim_sweep_x0_i ^ elim_sweep_dep_i[a];
+      solution_valid[1+a] = elim_sweep_dep_valid_i[a];
+    end
+    for (int unsigned pair = 0; pair < PAIRS; pair++) begin
+      solution[1+OSD_ORDER_MAX+pair] = elim_sweep_x0_i ^ elim_sweep_dep_i[pair_first(pair)] ^
+          elim_sweep_dep_i[pair_second(pair)];
+      solution_valid[1+OSD_ORDER_MAX+pair] = elim_sweep_dep_valid_i[pair_second(pair)];
+    end
+  end
+
+  // stage 1
+  always_comb begin
+    for (int unsigned index = 0; index < OSD_SOLUTIONS; index++) begin
+      for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+        partial_s1[index][group] = '0;
+        for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+          if (group * OSD_GROUP + offset < K_MAX) begin
+            if (solution[index][group*OSD_GROUP+offset]) begin
+              partial_s1[index][group] = partial_s1[index][group]
+                  + PARTIAL_W'(build_sweep_key_i[group*OSD_GROUP+offset]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (elim_sweep_valid_i) begin
+      solution_valid_s1_q <= solution_valid;
+      partial_s1_q <= partial_s1;
+    end
+  end
+
+  // stage 2
+  always_comb begin
+    for (int unsigned index = 0; index < OSD_SOLUTIONS; index++) begin
+      entry_s1[index].valid = solution_valid_s1_q[index];
+      entry_s1[index].index = INDEX_W'(index);
+      entry_s1[index].cost  = '0;
+      for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+        entry_s1[index].cost = entry_s1[index].cost + OSD_COST_W'(partial_s1_q[index][group]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_s1_valid_q) begin
+      entry_s2_q <= entry_s1;
+    end
+  end
+
+  // stage 3: the right entry wins a pair only when strictly cheaper
+  always_comb begin
+    entry_t [LEAVES-1:0] level;
+    level = '0;
+    for (int unsigned index = 0; index < OSD_SOLUTIONS; index++) begin
+      level[index] = entry_s2_q[index];
+    end
+    for (int unsigned width = LEAVES >> 1; width >= 1; width = width >> 1) begin
+      for (int unsigned node = 0; node < width; node++) begin
+        if (!level[2*node].valid
+            || (level[2*node+1].valid && (level[2*node+1].cost < level[2*node].cost))) begin
+          level[node] = level[2*node+1];
+        end else begin
+          level[node] = level[2*node];
+        end
+      end
+    end
+    best_index_s2 = level[0].index;
+    best_cost_s2  = level[0].cost;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_s2_valid_q) begin
+      winner_s3_q <= elim_sweep_solved_i ? solution[best_index_s2] : '0;
+      cost_s3_q   <= elim_sweep_solved_i ? best_cost_s2 : '0;
+    end
+  end
+
+  // stage 4
+  always_comb begin
+    correction_s4 = '0;
+    for (int unsigned position = 0; position < K_MAX; position++) begin
+      if (winner_s3_q[position]) begin
+        correction_s4 = correction_s4 ^ build_sweep_logical_i[position];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sweep_s3_valid_q) begin
+      correction_s4_q <= correction_s4;
+    end
+  end
+
+  // pipeline control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_s1_valid_q <= 1'b0;
+      sweep_s2_valid_q <= 1'b0;
+      sweep_s3_valid_q <= 1'b0;
+      solved_s3_q <= 1'b0;
+    end else if (osd_sweep_start_i || osd_sweep_abort_i) begin
+      sweep_s1_valid_q <= 1'b0;
+      sweep_s2_valid_q <= 1'b0;
+      sweep_s3_valid_q <= 1'b0;
+      solved_s3_q <= 1'b0;
+    end else begin
+      sweep_s1_valid_q <= elim_sweep_valid_i;
+      sweep_s2_valid_q <= sweep_s1_valid_q;
+      sweep_s3_valid_q <= sweep_s2_valid_q;
+      if (sweep_s2_valid_q) begin
+        solved_s3_q <= elim_sweep_solved_i;
+      end
+    end
+  end
+
+  assign sweep_build_winner_o = winner_s3_q;
+  assign sweep_osd_solved_o = solved_s3_q;
+  assign sweep_osd_cost_o = cost_s3_q;
+  assign sweep_osd_correction_o = correction_s4_q;
+
+endmodule
