@@ -13,5 +13,6 @@ dv/sva/imb_cn_array_sva.sv
 dv/sva/imb_confidence_sva.sv
 dv/sva/imb_decision_sva.sv
 dv/sva/imb_stats_sva.sv
+dv/sva/imb_osd_sva.sv
 dv/sva/imb_formal_mirror_sva.sv
 dv/sva/imb_bind.sv

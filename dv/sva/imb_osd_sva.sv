@@ -1,0 +1,185 @@
+module imb_osd_sva
+  import imb_pkg::*;
+(
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input osd_start_t                                core_osd_start_i,
+    input logic                                      core_osd_abort_i,
+    input osd_result_t                               osd_core_result_o,
+    input window_syndrome_t                          osd_core_patch_o,
+    input osd_event_t                                osd_core_event_o,
+    input osd_group_t                                select_build_group,
+    input logic                                      sequencer_idle,
+    input logic                                      osd_elim_step,
+    input logic             [ K_MAX-1:0]             elim_valid_q,
+    input logic             [ K_MAX-1:0][CHECKS-1:0] elim_column_q,
+    input logic             [ K_MAX-1:0][ K_MAX-1:0] elim_combination_q,
+    input logic             [CHECKS-1:0]             elim_residual_q,
+    input logic             [ K_MAX-1:0]             elim_residual_combination_q,
+    input logic             [CHECKS-1:0]             elim_pivot_check,
+    input logic                                      elim_sweep_valid,
+    input logic                                      elim_sweep_solved
+);
+
+  localparam int unsigned AGE_W = 8;
+  localparam int unsigned SELECT_CYCLES = 6;
+  localparam int unsigned COST_BOUND = K_MAX * QMAG_MAX;
+
+  // reference schedule of the open pass
+  logic             pass_open_q;
+  logic [AGE_W-1:0] pass_age_q;
+  logic [AGE_W-1:0] pass_due_q;
+  logic [AGE_W-1:0] group_first_q;
+  logic [AGE_W-1:0] group_last_q;
+  logic [AGE_W-1:0] start_groups;
+
+  // elimination bookkeeping
+  logic [AGE_W-1:0] step_index_q;
+  logic [K_MAX-1:0] nonpivot_mask_q;
+  logic [K_MAX-1:0] own_bit;
+  logic             step_valid;
+  logic             step_nonpivot;
+
+  assign start_groups = (AGE_W'(core_osd_start_i.k) + AGE_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_open_q <= 1'b0;
+      pass_age_q <= '0;
+      pass_due_q <= '0;
+      group_first_q <= '0;
+      group_last_q <= '0;
+    end else if (core_osd_start_i.valid) begin
+      pass_open_q <= 1'b1;
+      pass_age_q <= AGE_W'(1);
+      pass_due_q <= AGE_W'(OSD_FIXED_CYCLES) + AGE_W'(core_osd_start_i.nb) + AGE_W'(core_osd_start_i.k)
+          + (start_groups << 1);
+      group_first_q <= AGE_W'(core_osd_start_i.nb) + AGE_W'(SELECT_CYCLES);
+      group_last_q <= AGE_W'(core_osd_start_i.nb) + AGE_W'(SELECT_CYCLES) + start_groups - 1'b1;
+    end else if (core_osd_abort_i) begin
+      pass_open_q <= 1'b0;
+    end else if (pass_open_q) begin
+      pass_open_q <= !osd_core_result_o.valid;
+      pass_age_q  <= pass_age_q + 1'b1;
+    end
+  end
+
+  // start protocol
+  a_start_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd_start_i.valid |-> (core_osd_start_i.k >= OSD_K_W'(1))
+                               && (core_osd_start_i.k <= OSD_K_W'(K_MAX))
+                               && (core_osd_start_i.order <= OSD_ORDER_W'(OSD_ORDER_MAX))
+                               && (core_osd_start_i.nb >= NB_W'(1))
+                               && (core_osd_start_i.nb <= NB_W'(NB_MAX))
+                               && (core_osd_start_i.mb >= MB_W'(1))
+                               && (core_osd_start_i.z >= Z_W'(2))
+                               && (core_osd_start_i.z <= Z_W'(Z_MAX)));
+
+  a_start_not_aborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(core_osd_start_i.valid && core_osd_abort_i));
+
+  // fixed schedule
+  a_result_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid |-> pass_open_q && (pass_age_q == pass_due_q));
+
+  a_result_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_open_q && (pass_age_q == pass_due_q) |-> osd_core_result_o.valid);
+
+  a_group_schedule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    select_build_group.valid == (pass_open_q && (pass_age_q >= group_first_q) && (pass_age_q <= group_last_q)));
+
+  a_abort_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd_abort_i && !core_osd_start_i.valid |=> sequencer_idle && !elim_sweep_valid);
+
+  // result fields
+  a_event_with_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (osd_core_event_o.run == osd_core_result_o.valid)
+    && (osd_core_event_o.solved == (osd_core_result_o.valid && osd_core_result_o.solved)));
+
+  a_failed_result_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid && !osd_core_result_o.solved
+    |-> (osd_core_result_o.cost == '0) && (osd_core_result_o.correction == '0) && (osd_core_patch_o == '0));
+
+  a_cost_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid |-> (int'(osd_core_result_o.cost) <= COST_BOUND));
+
+  // elimination: step j holds candidate j, with bit j and earlier bits only in its combination
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_index_q <= '0;
+      nonpivot_mask_q <= '0;
+    end else if (core_osd_start_i.valid) begin
+      step_index_q <= '0;
+      nonpivot_mask_q <= '0;
+    end else if (osd_elim_step) begin
+      step_index_q <= step_index_q + 1'b1;
+      if (step_nonpivot) begin
+        nonpivot_mask_q[step_index_q] <= 1'b1;
+      end
+    end
+  end
+
+  assign step_valid = osd_elim_step && elim_valid_q[0];
+  assign step_nonpivot = step_valid && (elim_column_q[0] == '0);
+  assign own_bit = K_MAX'(1) << step_index_q;
+
+  a_step_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_elim_step |-> (int'(step_index_q) < K_MAX));
+
+  a_step_combination :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    step_valid |-> ((elim_combination_q[0] & own_bit) != '0)
+                   && ((elim_combination_q[0] & ~((own_bit << 1) - 1'b1)) == '0));
+
+  a_pivot_is_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) osd_elim_step |-> $onehot0(
+      elim_pivot_check
+  ) && ((elim_pivot_check == '0) == (!elim_valid_q[0] || (elim_column_q[0] == '0))));
+
+  // after a pivot step no later column and not the residual keep a bit in its check
+  property p_pivot_cleared(int unsigned position);
+    @(posedge clk_i) disable iff (!rst_ni)
+    osd_elim_step && !core_osd_start_i.valid && !core_osd_abort_i && (elim_pivot_check != '0)
+    |=> (elim_column_q[position] & $past(
+        elim_pivot_check
+    )) == '0;
+  endproperty
+
+  for (genvar position = 0; position < K_MAX; position++) begin : g_pivot_cleared
+    a_pivot_cleared :
+    assert property (p_pivot_cleared(position));
+  end
+
+  a_residual_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_elim_step && !core_osd_start_i.valid && (elim_pivot_check != '0)
+    |=> (elim_residual_q & $past(
+      elim_pivot_check
+  )) == '0);
+
+  a_invalid_step_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_elim_step && !elim_valid_q[0] && !core_osd_start_i.valid |=> $stable(
+      elim_residual_q
+  ));
+
+  // x0 is zero at every non-pivot
+  a_x0_on_pivots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elim_sweep_valid && elim_sweep_solved |-> (elim_residual_combination_q & nonpivot_mask_q) == '0);
+
+  a_solved_residual :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elim_sweep_valid |-> elim_sweep_solved == (elim_residual_q == '0));
+
+endmodule
