@@ -27,16 +27,8 @@ module imb_osd_sweep
 
   localparam int unsigned PAIRS = OSD_SOLUTIONS - 1 - OSD_ORDER_MAX;
   localparam int unsigned PARTIAL_W = OSD_KEY_W + $clog2(OSD_GROUP);
-  localparam int unsigned INDEX_W = $clog2(OSD_SOLUTIONS);
-  localparam int unsigned LEAVES = 1 << INDEX_W;
 
   typedef logic [K_MAX-1:0] solution_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [OSD_COST_W-1:0] cost;
-    logic [INDEX_W-1:0] index;
-  } entry_t;
 
   // pairs (a, b) in sweep order
   function automatic int unsigned pair_first(input int unsigned pair);
@@ -68,7 +60,7 @@ module imb_osd_sweep
   endfunction
 
   // solutions
-  solution_t [       LEAVES-1:0]                                solution;
+  solution_t [OSD_SOLUTIONS-1:0]                                solution;
   logic      [OSD_SOLUTIONS-1:0]                                solution_valid;
 
   // stage 1: sums of each group of eight keys
@@ -79,12 +71,14 @@ module imb_osd_sweep
 
   // stage 2: costs
   logic                                                         sweep_s2_valid_q;
-  entry_t    [OSD_SOLUTIONS-1:0]                                entry_s2_q;
-  entry_t    [OSD_SOLUTIONS-1:0]                                entry_s1;
+  logic      [OSD_SOLUTIONS-1:0]                                solution_valid_s2_q;
+  logic      [OSD_SOLUTIONS-1:0][OSD_COST_W-1:0]                cost_s1;
+  logic      [OSD_SOLUTIONS-1:0][OSD_COST_W-1:0]                cost_s2_q;
 
   // stage 3: least cost, the earliest of equal costs
   logic                                                         sweep_s3_valid_q;
-  logic      [      INDEX_W-1:0]                                best_index_s2;
+  logic      [OSD_SOLUTIONS-1:0]                                best_s2;
+  solution_t                                                    best_solution_s2;
   logic      [   OSD_COST_W-1:0]                                best_cost_s2;
   solution_t                                                    winner_s3_q;
   logic                                                         solved_s3_q;
@@ -95,7 +89,6 @@ module imb_osd_sweep
   logic      [ CORRECTION_W-1:0]                                correction_s4_q;
 
   always_comb begin
-    solution = '0;
     solution[0] = elim_sweep_x0_i;
     solution_valid[0] = 1'b1;
     for (int unsigned a = 0; a < OSD_ORDER_MAX; a++) begin
@@ -136,45 +129,52 @@ module imb_osd_sweep
   // stage 2
   always_comb begin
     for (int unsigned index = 0; index < OSD_SOLUTIONS; index++) begin
-      entry_s1[index].valid = solution_valid_s1_q[index];
-      entry_s1[index].index = INDEX_W'(index);
-      entry_s1[index].cost  = '0;
+      cost_s1[index] = '0;
       for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
-        entry_s1[index].cost = entry_s1[index].cost + OSD_COST_W'(partial_s1_q[index][group]);
+        cost_s1[index] = cost_s1[index] + OSD_COST_W'(partial_s1_q[index][group]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sweep_s1_valid_q) begin
-      entry_s2_q <= entry_s1;
+      solution_valid_s2_q <= solution_valid_s1_q;
+      cost_s2_q <= cost_s1;
     end
   end
 
-  // stage 3: the right entry wins a pair only when strictly cheaper
+  // stage 3: every pair compared at once, an earlier solution wins a tie
   always_comb begin
-    entry_t [LEAVES-1:0] level;
-    level = '0;
     for (int unsigned index = 0; index < OSD_SOLUTIONS; index++) begin
-      level[index] = entry_s2_q[index];
-    end
-    for (int unsigned width = LEAVES >> 1; width >= 1; width = width >> 1) begin
-      for (int unsigned node = 0; node < width; node++) begin
-        if (!level[2*node].valid
-            || (level[2*node+1].valid && (level[2*node+1].cost < level[2*node].cost))) begin
-          level[node] = level[2*node+1];
-        end else begin
-          level[node] = level[2*node];
+      best_s2[index] = solution_valid_s2_q[index];
+      for (int unsigned other = 0; other < OSD_SOLUTIONS; other++) begin
+        if (other < index) begin
+          if (solution_valid_s2_q[other] && (cost_s2_q[other] <= cost_s2_q[index])) begin
+            best_s2[index] = 1'b0;
+          end
+        end else if (other > index) begin
+          if (solution_valid_s2_q[other] && (cost_s2_q[other] < cost_s2_q[index])) begin
+            best_s2[index] = 1'b0;
+          end
         end
       end
     end
-    best_index_s2 = level[0].index;
-    best_cost_s2  = level[0].cost;
+  end
+
+  always_comb begin
+    best_solution_s2 = '0;
+    best_cost_s2 = '0;
+    for (int unsigned index = 0; index < OSD_SOLUTIONS; index++) begin
+      if (best_s2[index]) begin
+        best_solution_s2 = best_solution_s2 | solution[index];
+        best_cost_s2 = best_cost_s2 | cost_s2_q[index];
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (sweep_s2_valid_q) begin
-      winner_s3_q <= elim_sweep_solved_i ? solution[best_index_s2] : '0;
+      winner_s3_q <= elim_sweep_solved_i ? best_solution_s2 : '0;
       cost_s3_q   <= elim_sweep_solved_i ? best_cost_s2 : '0;
     end
   end
