@@ -8,6 +8,7 @@ module imb_confidence
     output conf_result_t             conf_core_result_o,
     output logic         [COL_W-1:0] conf_core_post_col_o,
     input  post_word_t               core_conf_post_word_i,
+    output logic                     conf_osd_tap_valid_o,
 
     output table_req_t                     conf_store_support_req_o,
     input  logic       [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i
@@ -131,7 +132,10 @@ module imb_confidence
     end
   end
 
+  // Every pass reads block-columns 0 to nb-1 in order, masked ones included,
+  // so the post-processor can count keys over all of them from this tap.
   assign conf_core_post_col_o = walk_issue_col;
+  assign conf_osd_tap_valid_o = walk_issue;
 
   always_comb begin
     conf_store_support_req_o = '0;

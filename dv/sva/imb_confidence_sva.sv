@@ -7,6 +7,7 @@ module imb_confidence_sva
     input conf_result_t                     conf_core_result_o,
     input logic         [        COL_W-1:0] conf_core_post_col_o,
     input post_word_t                       core_conf_post_word_i,
+    input logic                             conf_osd_tap_valid_o,
     input table_req_t                       conf_store_support_req_o,
     input logic         [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i,
     input logic         [         NB_W-1:0] walk_nb_q,
@@ -93,6 +94,10 @@ module imb_confidence_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     conf_store_support_req_o.valid && (NB_W'(conf_store_support_req_o.col) + 1'b1 == issue_nb)
     |=> core_conf_start_i.valid || !conf_store_support_req_o.valid);
+
+  // the tap marks exactly the posterior reads of the walk
+  a_tap_is_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) conf_osd_tap_valid_o == conf_store_support_req_o.valid);
 
   // result
   a_result_on_time :
