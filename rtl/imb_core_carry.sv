@@ -14,12 +14,14 @@ module imb_core_carry
     output logic       [MB_MAX-1:0][SLOTS-1:0] carry_sched_valid_o,
 
     // carry sweep, stage 2
-    input logic       core_carry_start_i,
-    input logic       core_carry_window_i,
-    input logic       core_carry_valid_s2_i,
-    input logic       core_carry_last_s2_i,
-    input lane_mask_t core_carry_lane_valid_i,
-    input lane_mask_t conv_carry_parity_s2_i,
+    input logic                         core_carry_start_i,
+    input logic                         core_carry_window_i,
+    input logic                         core_carry_valid_s2_i,
+    input logic                         core_carry_last_s2_i,
+    input logic             [ROW_W-1:0] core_carry_row_s2_i,
+    input lane_mask_t                   core_carry_lane_valid_i,
+    input lane_mask_t                   conv_carry_parity_s2_i,
+    input window_syndrome_t             osd_carry_patch_i,
 
     // carry write, stage 3
     output carry_write_t carry_ingest_write_o,
@@ -41,6 +43,7 @@ module imb_core_carry
   carry_write_t                           write_q;
   logic                                   release_q;
   logic                                   pending_q;
+  lane_mask_t                             patch_row_s2;
 
   // rows below C x BPR are committed and not carried
   assign retain_first = RETAIN_W'(core_carry_commit_rounds_i) * RETAIN_W'(core_carry_beats_per_round_i);
@@ -81,6 +84,16 @@ module imb_core_carry
     end
   end
 
+  // patch of a solved window, indexed by the source row
+  always_comb begin
+    patch_row_s2 = '0;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      if (core_carry_row_s2_i == ROW_W'(r)) begin
+        patch_row_s2 = osd_carry_patch_i[r];
+      end
+    end
+  end
+
   // carry row, lanes at and above z cleared
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -90,7 +103,7 @@ module imb_core_carry
       if (core_carry_valid_s2_i) begin
         write_q.window <= !core_carry_window_i;
         write_q.row <= row_q;
-        write_q.data <= conv_carry_parity_s2_i & core_carry_lane_valid_i;
+        write_q.data <= (conv_carry_parity_s2_i ^ patch_row_s2) & core_carry_lane_valid_i;
       end
     end
   end
