@@ -11,6 +11,7 @@ rtl/imb_scheduler.sv
 rtl/imb_convergence.sv
 rtl/imb_core_carry.sv
 rtl/imb_core_attempt.sv
+rtl/imb_core_osd.sv
 rtl/imb_core.sv
 rtl/imb_ingest_slice.sv
 rtl/imb_ingest.sv

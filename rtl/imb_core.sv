@@ -25,13 +25,25 @@ module imb_core
     input  logic         [COL_W-1:0] conf_core_post_col_i,
     output post_word_t               core_conf_post_word_o,
 
+    // ordered-statistics post-processor
+    output osd_start_t                    core_osd_start_o,
+    output logic                          core_osd_abort_o,
+    output row_slots_t       [MB_MAX-1:0] core_osd_rows_o,
+    output window_syndrome_t              core_osd_residual_o,
+    output lane_mask_t                    core_osd_lane_valid_o,
+    input  logic             [ COL_W-1:0] osd_core_post_col_i,
+    input  osd_result_t                   osd_core_result_i,
+    input  window_syndrome_t              osd_core_patch_i,
+    input  osd_event_t                    osd_core_event_i,
+
     // result token
     input  logic        [WINDOWS-1:0] decision_core_expired_i,
     output core_token_t               core_decision_token_o,
     output logic                      core_decision_token_valid_o,
     input  logic                      decision_core_token_ready_i,
     output logic                      core_regfile_busy_o,
-    output logic                      core_stats_window_o
+    output logic                      core_stats_window_o,
+    output osd_event_t                core_stats_osd_o
 );
 
   // cycles charged for a descriptor that is returned without decoding
@@ -44,7 +56,8 @@ module imb_core
     CORE_DECODE,
     CORE_FINISH,
     CORE_DRAIN,
-    CORE_TOKEN
+    CORE_TOKEN,
+    CORE_OSD
   } core_state_e;
 
   // job context
@@ -183,11 +196,24 @@ module imb_core
   logic                                           finish_ready;
   logic                                           window_end;
 
+  // post-processor
+  logic                                           osd_wanted;
+  logic                                           osd_start;
+  logic                                           osd_take;
+  logic                                           osd_done;
+  logic                                           osd_solved;
+  logic        [     OSD_COST_W-1:0]              osd_cost;
+  logic        [   CORRECTION_W-1:0]              osd_correction;
+  lane_mask_t  [         MB_MAX-1:0]              osd_carry_patch;
+  logic        [          COL_W-1:0]              core_post_conf_col;
+
   // attempt
   logic                                           attempt_core_converged;
   logic        [         ITER_W-1:0]              attempt_core_iterations;
   logic        [         CONF_W-1:0]              attempt_core_confidence;
   logic        [   CORRECTION_W-1:0]              attempt_core_correction;
+  logic                                           attempt_core_osd;
+  logic        [     OSD_COST_W-1:0]              attempt_core_osd_cost;
 
   // token
   core_token_t                                    token_q;
@@ -203,7 +229,8 @@ module imb_core
 
   // a middle window has no deadline of its own
   assign job_expired = decision_core_expired_i[job_q.window] && !job_q.middle;
-  assign job_active = (state_q == CORE_INIT) || (state_q == CORE_DECODE) || (state_q == CORE_FINISH);
+  assign job_active = (state_q == CORE_INIT) || (state_q == CORE_DECODE) || (state_q == CORE_FINISH)
+                    || (state_q == CORE_OSD);
   assign job_abort = job_active && job_expired;
 
   assign core_ingest_desc_ready_o = (state_q == CORE_IDLE);
@@ -273,8 +300,17 @@ module imb_core
         CORE_FINISH: begin
           if (job_expired) begin
             state_q <= CORE_DRAIN;
+          end else if (osd_start) begin
+            state_q <= CORE_OSD;
           end else if (finish_ready) begin
             state_q <= job_q.middle ? CORE_IDLE : CORE_TOKEN;
+          end
+        end
+        CORE_OSD: begin
+          if (osd_take) begin
+            state_q <= job_q.middle ? CORE_FINISH : CORE_TOKEN;
+          end else if (job_expired) begin
+            state_q <= CORE_DRAIN;
           end
         end
         CORE_DRAIN: begin
@@ -405,8 +441,14 @@ module imb_core
   assign core_sched_stop = squash_q || verdict_stop || job_abort;
 
   // A middle window carries once its posteriors are final. After the cap the
-  // scheduler holds the carry back until its check-only sweep is issued.
-  assign core_sched_carry = job_q.middle && (verdict_stop || verdict_cap || (init_done && init_zero_window));
+  // scheduler holds the carry back until its check-only sweep is issued. With
+  // the post-processor enabled the carry waits for the sweep verdict instead,
+  // and for an unconverged window until the post-processor has ended.
+  assign core_sched_carry = job_q.middle
+                          && (verdict_stop || (init_done && init_zero_window)
+                              || (verdict_cap && !job_cfg_q.osd.enable)
+                              || (verdict_sweep && conv_core_converged && job_cfg_q.osd.enable)
+                              || osd_take);
 
   imb_scheduler u_scheduler (
       .clk_i                   (clk_i),
@@ -446,8 +488,10 @@ module imb_core
       .core_carry_window_i         (job_q.window),
       .core_carry_valid_s2_i       (carry_s2_q),
       .core_carry_last_s2_i        (last_s2_q),
+      .core_carry_row_s2_i         (layer_s2_q),
       .core_carry_lane_valid_i     (job_lane_valid_q),
       .conv_carry_parity_s2_i      (conv_core_parity_s2),
+      .osd_carry_patch_i           (osd_carry_patch),
       .carry_ingest_write_o        (core_ingest_carry_o),
       .carry_core_release_o        (carry_core_release),
       .carry_core_pending_o        (carry_core_pending)
@@ -580,6 +624,9 @@ module imb_core
   assign wb_kill = squash_q || verdict_stop || (state_q == CORE_DRAIN);
   assign core_post_wb_valid_s4 = valid_s4_q && cn_core_valid_s4 && !sweep_s4_q && !wb_kill;
 
+  // the post-processor reads the posteriors through the confidence port
+  assign core_post_conf_col = (state_q == CORE_OSD) ? osd_core_post_col_i : conf_core_post_col_i;
+
   // datapath
   imb_posterior u_posterior (
       .clk_i                    (clk_i),
@@ -594,7 +641,7 @@ module imb_core
       .core_post_wb_col_i       (core_post_wb_col_s4),
       .core_post_wb_delta_i     (shift_post_delta_s4),
       .post_core_wb_flip_o      (post_core_wb_flip_s4),
-      .conf_post_col_i          (conf_core_post_col_i),
+      .conf_post_col_i          (core_post_conf_col),
       .post_conf_word_o         (core_conf_post_word_o)
   );
 
@@ -746,10 +793,56 @@ module imb_core
     end
   end
 
+  // post-processor pass of an unconverged frame
+  assign osd_wanted = job_cfg_q.osd.enable && !converged_q && !window_zero_q && !osd_done;
+  assign osd_start = (state_q == CORE_FINISH) && conf_done_q && !sweep_pending_q && osd_wanted && !job_expired;
+
+  // A result in the expiry cycle is a normal result, so only a pass without
+  // one is abandoned.
+  assign osd_take = (state_q == CORE_OSD) && osd_core_result_i.valid;
+  assign core_osd_abort_o = (state_q == CORE_OSD) && job_expired && !osd_core_result_i.valid;
+
+  always_comb begin
+    core_osd_start_o = '0;
+    core_osd_start_o.valid = osd_start;
+    core_osd_start_o.bank = job_q.bank;
+    core_osd_start_o.mb = job_cfg_q.geometry.mb;
+    core_osd_start_o.nb = job_cfg_q.geometry.nb;
+    core_osd_start_o.z = job_cfg_q.geometry.z;
+    core_osd_start_o.k = job_cfg_q.osd.k;
+    core_osd_start_o.order = job_cfg_q.osd.order;
+    core_osd_start_o.col_mask = job_q.middle ? job_cfg_q.sliding.commit_mask : '1;
+  end
+
+  assign core_osd_rows_o = job_cfg_q.rows;
+  assign core_osd_lane_valid_o = job_lane_valid_q;
+
+  imb_core_osd u_core_osd (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .core_osd_clear_i         (job_start),
+      .core_osd_sweep_row_s2_i  (layer_s2_q),
+      .core_osd_sweep_valid_s2_i(valid_s2_q && sweep_s2_q),
+      .core_osd_lane_valid_i    (job_lane_valid_q),
+      .conv_osd_parity_s2_i     (conv_core_parity_s2),
+      .osd_core_residual_o      (core_osd_residual_o),
+      .core_osd_active_i        (state_q == CORE_OSD),
+      .osd_core_result_i        (osd_core_result_i),
+      .osd_core_patch_i         (osd_core_patch_i),
+      .osd_core_done_o          (osd_done),
+      .osd_core_solved_o        (osd_solved),
+      .osd_core_cost_o          (osd_cost),
+      .osd_core_correction_o    (osd_correction),
+      .osd_carry_patch_o        (osd_carry_patch)
+  );
+
+  // passes that end with a result, in their result cycle
+  assign core_stats_osd_o = osd_core_event_i;
+
   // A middle window ends when its carry is written and its confidence result
   // is in. It leaves no token and folds into the attempt.
-  assign finish_ready = (conf_done_q || window_zero_q) && !sweep_pending_q && !carry_core_pending;
-  assign window_end   = (state_q == CORE_FINISH) && finish_ready && job_q.middle;
+  assign finish_ready = (conf_done_q || window_zero_q) && !sweep_pending_q && !carry_core_pending && !osd_wanted;
+  assign window_end = (state_q == CORE_FINISH) && finish_ready && job_q.middle;
 
   imb_core_attempt u_attempt (
       .clk_i                    (clk_i),
@@ -760,11 +853,15 @@ module imb_core
       .core_attempt_converged_i (converged_q),
       .core_attempt_iterations_i(iterations_q),
       .core_attempt_confidence_i(conf_confidence_q),
-      .core_attempt_correction_i(conf_correction_q),
+      .core_attempt_correction_i(conf_correction_q ^ osd_correction),
+      .core_attempt_solved_i    (osd_solved),
+      .core_attempt_cost_i      (osd_cost),
       .attempt_core_converged_o (attempt_core_converged),
       .attempt_core_iterations_o(attempt_core_iterations),
       .attempt_core_confidence_o(attempt_core_confidence),
-      .attempt_core_correction_o(attempt_core_correction)
+      .attempt_core_correction_o(attempt_core_correction),
+      .attempt_core_osd_o       (attempt_core_osd),
+      .attempt_core_osd_cost_o  (attempt_core_osd_cost)
   );
 
   // result token
@@ -790,6 +887,8 @@ module imb_core
         token_d.iterations = attempt_core_iterations;
         token_d.confidence = attempt_core_confidence;
         token_d.correction = attempt_core_correction;
+        token_d.osd = attempt_core_osd;
+        token_d.osd_cost = attempt_core_osd_cost;
         token_load = init_done && init_zero_decision && !job_expired;
       end
       CORE_FINISH: begin
@@ -797,7 +896,18 @@ module imb_core
         token_d.iterations = attempt_core_iterations;
         token_d.confidence = attempt_core_confidence;
         token_d.correction = attempt_core_correction;
+        token_d.osd = attempt_core_osd;
+        token_d.osd_cost = attempt_core_osd_cost;
         token_load = finish_ready && !job_expired && !job_q.middle;
+      end
+      CORE_OSD: begin
+        token_d.converged = attempt_core_converged;
+        token_d.iterations = attempt_core_iterations;
+        token_d.confidence = attempt_core_confidence;
+        token_d.correction = attempt_core_correction;
+        token_d.osd = attempt_core_osd;
+        token_d.osd_cost = attempt_core_osd_cost;
+        token_load = osd_take && !job_q.middle;
       end
       CORE_DRAIN: begin
         token_d.status = STATUS_TIMEOUT;

@@ -14,13 +14,21 @@ module imb_core_sva
     input carry_write_t                                  core_ingest_carry_o,
     input logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
     input logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
-    input logic             [   COL_W-1:0]               conf_core_post_col_i,
+    input logic             [   COL_W-1:0]               core_post_conf_col,
     input post_word_t                                    core_conf_post_word_o,
     input logic             [ WINDOWS-1:0]               decision_core_expired_i,
     input core_token_t                                   core_decision_token_o,
     input logic                                          core_decision_token_valid_o,
     input logic                                          decision_core_token_ready_i,
     input logic                                          core_stats_window_o,
+
+    // post-processor
+    input osd_start_t       core_osd_start_o,
+    input logic             core_osd_abort_o,
+    input osd_result_t      osd_core_result_i,
+    input window_syndrome_t osd_core_patch_i,
+    input osd_event_t       core_stats_osd_o,
+    input logic             conf_done_q,
 
     // issue and write-back
     input logic                                sched_core_valid_s1,
@@ -227,7 +235,8 @@ module imb_core_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_decision_token_valid_o && (core_decision_token_o.status != STATUS_DECODED)
     |-> !core_decision_token_o.converged && (core_decision_token_o.iterations == '0)
-        && (core_decision_token_o.confidence == '0) && (core_decision_token_o.correction == '0));
+        && (core_decision_token_o.confidence == '0) && (core_decision_token_o.correction == '0)
+        && !core_decision_token_o.osd && (core_decision_token_o.osd_cost == '0));
 
   a_iteration_zero_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -384,8 +393,8 @@ module imb_core_sva
 
   a_shadow_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (conf_core_post_col_i < COL_W'(NB_MAX)) && shadow_known_q[conf_core_post_col_i]
-    |-> (core_conf_post_word_o == shadow_q[conf_core_post_col_i]));
+    (core_post_conf_col < COL_W'(NB_MAX)) && shadow_known_q[core_post_conf_col]
+    |-> (core_conf_post_word_o == shadow_q[core_post_conf_col]));
 
   // converged implies the hard decision reproduces the syndrome
   assign token_first = core_decision_token_valid_o && !token_seen_q;
@@ -435,6 +444,141 @@ module imb_core_sva
 
   a_converged_syndrome :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_check_q |-> syndrome_ok_q);
+
+  // post-processor: one pass per unconverged window, on a fixed schedule
+  localparam int unsigned OSD_AGE_W = CYCLES_W;
+
+  logic                 sweep_issued_q;
+  logic                 sweep_verdict_q;
+  logic                 sweep_converged_q;
+  logic                 osd_open_q;
+  logic                 osd_started_q;
+  logic                 osd_ended_q;
+  logic                 osd_solved_q;
+  logic [OSD_AGE_W-1:0] osd_age_q;
+  logic [OSD_AGE_W-1:0] osd_due_q;
+  logic [OSD_AGE_W-1:0] osd_due;
+  logic                 osd_result_taken;
+  logic                 osd_expired;
+
+  assign osd_due = OSD_AGE_W'(OSD_FIXED_CYCLES) + OSD_AGE_W'(core_osd_start_o.nb) + OSD_AGE_W'(core_osd_start_o.k)
+                 + OSD_AGE_W'(((int'(core_osd_start_o.k) + OSD_GROUP - 1) >> $clog2(
+      OSD_GROUP
+  )) * 2);
+  assign osd_result_taken = osd_open_q && osd_core_result_i.valid;
+  assign osd_expired = decision_core_expired_i[job_q.window] && !job_q.middle;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_issued_q <= 1'b0;
+      sweep_verdict_q <= 1'b0;
+      sweep_converged_q <= 1'b0;
+      osd_open_q <= 1'b0;
+      osd_started_q <= 1'b0;
+      osd_ended_q <= 1'b0;
+      osd_solved_q <= 1'b0;
+      osd_age_q <= '0;
+      osd_due_q <= '0;
+    end else if (desc_accept) begin
+      sweep_issued_q <= 1'b0;
+      sweep_verdict_q <= 1'b0;
+      sweep_converged_q <= 1'b0;
+      osd_open_q <= 1'b0;
+      osd_started_q <= 1'b0;
+      osd_ended_q <= 1'b0;
+      osd_solved_q <= 1'b0;
+    end else begin
+      if (sched_core_valid_s1 && sched_core_sweep_s1) begin
+        sweep_issued_q <= 1'b1;
+      end
+      if (conv_core_verdict_valid && conv_core_sweep) begin
+        sweep_verdict_q   <= 1'b1;
+        sweep_converged_q <= conv_core_converged;
+      end
+      if (core_osd_start_o.valid) begin
+        osd_open_q <= 1'b1;
+        osd_started_q <= 1'b1;
+        osd_age_q <= OSD_AGE_W'(1);
+        osd_due_q <= osd_due;
+      end else if (osd_result_taken || core_osd_abort_o) begin
+        osd_open_q <= 1'b0;
+      end else if (osd_open_q) begin
+        osd_age_q <= osd_age_q + 1'b1;
+      end
+      if (osd_result_taken) begin
+        osd_ended_q  <= 1'b1;
+        osd_solved_q <= osd_core_result_i.solved;
+      end
+    end
+  end
+
+  a_osd_start_frame :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd_start_o.valid |-> decoding && !job_q.frame_error && job_cfg_q.osd.enable && !job_aborted_q
+                               && !job_stopped_q && !window_zero_q && sweep_verdict_q && !sweep_converged_q
+                               && conf_done_q && !conf_busy_q && !osd_started_q);
+
+  a_osd_start_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd_start_o.valid |-> (core_osd_start_o.bank == job_q.bank)
+                               && (core_osd_start_o.mb == job_cfg_q.geometry.mb)
+                               && (core_osd_start_o.nb == job_cfg_q.geometry.nb)
+                               && (core_osd_start_o.z == job_cfg_q.geometry.z)
+                               && (core_osd_start_o.k == job_cfg_q.osd.k)
+                               && (core_osd_start_o.order == job_cfg_q.osd.order)
+                               && (core_osd_start_o.col_mask
+                                   == (job_q.middle ? job_cfg_q.sliding.commit_mask : '1)));
+
+  a_osd_result_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_i.valid |-> osd_open_q && (osd_age_q == osd_due_q));
+
+  a_osd_result_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_open_q && (osd_age_q == osd_due_q) && !core_osd_abort_o |-> osd_core_result_i.valid);
+
+  a_osd_abort_on_expiry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd_abort_o == (osd_open_q && osd_expired && !osd_core_result_i.valid));
+
+  a_osd_no_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) osd_open_q |-> !core_decision_token_valid_o);
+
+  // the confidence pass, and with it its support table reads, has ended
+  a_osd_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_open_q |-> !conf_busy_q && !conf_start && !core_conf_start_o.valid && !sched_core_valid_s1);
+
+  a_osd_token_at_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_result_taken && !job_q.middle
+    |=> core_decision_token_valid_o && (core_decision_token_o.status == STATUS_DECODED)
+        && !core_decision_token_o.converged);
+
+  a_osd_not_converged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_decision_token_valid_o && core_decision_token_o.osd |-> !core_decision_token_o.converged);
+
+  a_osd_stats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (core_stats_osd_o.run == osd_result_taken)
+    && (core_stats_osd_o.solved == (osd_result_taken && osd_core_result_i.solved)));
+
+  // With the post-processor enabled, a middle window that reached its cap
+  // carries after its sweep verdict if converged and after its pass if not.
+  a_osd_carry_after_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_core_valid_s1 && sched_core_carry_s1 && job_cfg_q.osd.enable && sweep_issued_q
+    |-> (sweep_verdict_q && sweep_converged_q) || osd_ended_q);
+
+  c_osd_solved :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) osd_result_taken && osd_core_result_i.solved);
+
+  c_osd_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_osd_abort_o);
+
+  c_osd_middle_carry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) carry_core_release && osd_solved_q);
 
   // sliding-window mode: middle windows, carry and the attempt result
   logic              carry_released_q;
@@ -543,6 +687,9 @@ module imb_core_sva
                                           [(lane + int'(job_cfg_q.rows[r][slot].shift)) % z]
                                           [POST_W-1];
               end
+            end
+            if (osd_solved_q) begin
+              parity = parity ^ osd_core_patch_i[r][lane];
             end
           end
           ok = ok && (core_ingest_carry_o.data[lane] == parity);
