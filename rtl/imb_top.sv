@@ -52,7 +52,9 @@ module imb_top
   table_req_t                                         core_store_llr_req;
   logic             [    LLR_ROW_W-1:0]               store_core_llr_rdata;
   table_req_t                                         conf_store_support_req;
-  logic             [SUPPORT_ROW_W-1:0]               store_conf_support_rdata;
+  table_req_t                                         osd_store_support_req;
+  table_req_t                                         core_store_support_req;
+  logic             [SUPPORT_ROW_W-1:0]               store_core_support_rdata;
   bank_event_t                                        ingest_store_bind;
   bank_event_t                                        decision_store_release;
 
@@ -77,6 +79,19 @@ module imb_top
   logic             [      WINDOWS-1:0]               decision_core_expired;
   stats_event_t                                       decision_stats_event;
   logic                                               core_stats_window;
+  logic                                               conf_osd_tap_valid;
+
+  // core to post-processor
+  osd_start_t                                         core_osd_start;
+  logic                                               core_osd_abort;
+  row_slots_t       [       MB_MAX-1:0]               core_osd_rows;
+  window_syndrome_t                                   core_osd_residual;
+  lane_mask_t                                         core_osd_lane_valid;
+  logic             [        COL_W-1:0]               osd_core_post_col;
+  osd_result_t                                        osd_core_result;
+  window_syndrome_t                                   osd_core_patch;
+  osd_event_t                                         osd_core_event;
+  osd_event_t                                         core_stats_osd;
 
   imb_regfile u_regfile (
       .clk_i                   (clk_i),
@@ -121,9 +136,13 @@ module imb_top
       .decision_store_release_i  (decision_store_release),
       .core_store_llr_req_i      (core_store_llr_req),
       .store_core_llr_rdata_o    (store_core_llr_rdata),
-      .conf_store_support_req_i  (conf_store_support_req),
-      .store_conf_support_rdata_o(store_conf_support_rdata)
+      .conf_store_support_req_i  (core_store_support_req),
+      .store_conf_support_rdata_o(store_core_support_rdata)
   );
+
+  // The confidence pass ends before a post-processor pass starts, so the two
+  // share the one support port without arbitration.
+  assign core_store_support_req = osd_store_support_req.valid ? osd_store_support_req : conf_store_support_req;
 
   imb_ingest u_ingest (
       .clk_i                   (clk_i),
@@ -169,12 +188,22 @@ module imb_top
       .conf_core_result_i         (conf_core_result),
       .conf_core_post_col_i       (conf_core_post_col),
       .core_conf_post_word_o      (core_conf_post_word),
+      .core_osd_start_o           (core_osd_start),
+      .core_osd_abort_o           (core_osd_abort),
+      .core_osd_rows_o            (core_osd_rows),
+      .core_osd_residual_o        (core_osd_residual),
+      .core_osd_lane_valid_o      (core_osd_lane_valid),
+      .osd_core_post_col_i        (osd_core_post_col),
+      .osd_core_result_i          (osd_core_result),
+      .osd_core_patch_i           (osd_core_patch),
+      .osd_core_event_i           (osd_core_event),
       .decision_core_expired_i    (decision_core_expired),
       .core_decision_token_o      (core_decision_token),
       .core_decision_token_valid_o(core_decision_token_valid),
       .decision_core_token_ready_i(decision_core_token_ready),
       .core_regfile_busy_o        (core_regfile_busy),
-      .core_stats_window_o        (core_stats_window)
+      .core_stats_window_o        (core_stats_window),
+      .core_stats_osd_o           (core_stats_osd)
   );
 
   imb_confidence u_confidence (
@@ -184,8 +213,31 @@ module imb_top
       .conf_core_result_o        (conf_core_result),
       .conf_core_post_col_o      (conf_core_post_col),
       .core_conf_post_word_i     (core_conf_post_word),
+      .conf_osd_tap_valid_o      (conf_osd_tap_valid),
       .conf_store_support_req_o  (conf_store_support_req),
-      .store_conf_support_rdata_i(store_conf_support_rdata)
+      .store_conf_support_rdata_i(store_core_support_rdata)
+  );
+
+  // the first walk of the post-processor is tapped from the confidence pass
+  imb_osd u_osd (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .core_osd_start_i         (core_osd_start),
+      .core_osd_abort_i         (core_osd_abort),
+      .core_osd_rows_i          (core_osd_rows),
+      .core_osd_residual_i      (core_osd_residual),
+      .core_osd_tap_clear_i     (core_conf_start.valid),
+      .core_osd_tap_valid_i     (conf_osd_tap_valid),
+      .core_osd_tap_col_i       (conf_core_post_col),
+      .core_osd_tap_word_i      (core_conf_post_word),
+      .core_osd_lane_valid_i    (core_osd_lane_valid),
+      .osd_post_col_o           (osd_core_post_col),
+      .post_osd_word_i          (core_conf_post_word),
+      .osd_store_support_req_o  (osd_store_support_req),
+      .store_osd_support_rdata_i(store_core_support_rdata),
+      .osd_core_result_o        (osd_core_result),
+      .osd_core_patch_o         (osd_core_patch),
+      .osd_core_event_o         (osd_core_event)
   );
 
   imb_decision u_decision (
@@ -211,6 +263,7 @@ module imb_top
       .decision_stats_event_i  (decision_stats_event),
       .ingest_stats_event_i    (ingest_event),
       .core_stats_window_i     (core_stats_window),
+      .core_stats_osd_i        (core_stats_osd),
       .regfile_stats_snapshot_i(regfile_stats_snapshot),
       .regfile_stats_clear_i   (regfile_stats_clear),
       .stats_regfile_snapshot_o(stats_regfile_snapshot)
