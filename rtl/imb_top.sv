@@ -53,8 +53,8 @@ module imb_top
   logic             [    LLR_ROW_W-1:0]               store_core_llr_rdata;
   table_req_t                                         conf_store_support_req;
   table_req_t                                         osd_store_support_req;
-  table_req_t                                         core_store_support_req;
-  logic             [SUPPORT_ROW_W-1:0]               store_core_support_rdata;
+  table_req_t                                         support_store_req;
+  logic             [SUPPORT_ROW_W-1:0]               store_support_rdata;
   bank_event_t                                        ingest_store_bind;
   bank_event_t                                        decision_store_release;
 
@@ -136,13 +136,13 @@ module imb_top
       .decision_store_release_i  (decision_store_release),
       .core_store_llr_req_i      (core_store_llr_req),
       .store_core_llr_rdata_o    (store_core_llr_rdata),
-      .conf_store_support_req_i  (core_store_support_req),
-      .store_conf_support_rdata_o(store_core_support_rdata)
+      .conf_store_support_req_i  (support_store_req),
+      .store_conf_support_rdata_o(store_support_rdata)
   );
 
   // The confidence pass ends before a post-processor pass starts, so the two
   // share the one support port without arbitration.
-  assign core_store_support_req = osd_store_support_req.valid ? osd_store_support_req : conf_store_support_req;
+  assign support_store_req = osd_store_support_req.valid ? osd_store_support_req : conf_store_support_req;
 
   imb_ingest u_ingest (
       .clk_i                   (clk_i),
@@ -215,7 +215,7 @@ module imb_top
       .core_conf_post_word_i     (core_conf_post_word),
       .conf_osd_tap_valid_o      (conf_osd_tap_valid),
       .conf_store_support_req_o  (conf_store_support_req),
-      .store_conf_support_rdata_i(store_core_support_rdata)
+      .store_conf_support_rdata_i(store_support_rdata)
   );
 
   // the first walk of the post-processor is tapped from the confidence pass
@@ -234,7 +234,7 @@ module imb_top
       .osd_post_col_o           (osd_core_post_col),
       .post_osd_word_i          (core_conf_post_word),
       .osd_store_support_req_o  (osd_store_support_req),
-      .store_osd_support_rdata_i(store_core_support_rdata),
+      .store_osd_support_rdata_i(store_support_rdata),
       .osd_core_result_o        (osd_core_result),
       .osd_core_patch_o         (osd_core_patch),
       .osd_core_event_o         (osd_core_event)

@@ -5,7 +5,7 @@ module imb_top_sva
     input logic       rst_ni,
     input table_req_t conf_store_support_req,
     input table_req_t osd_store_support_req,
-    input table_req_t core_store_support_req
+    input table_req_t support_store_req
 );
 
   // one reader of the support port at a time
@@ -15,6 +15,6 @@ module imb_top_sva
 
   a_support_request :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_store_support_req.valid == (conf_store_support_req.valid || osd_store_support_req.valid));
+    support_store_req.valid == (conf_store_support_req.valid || osd_store_support_req.valid));
 
 endmodule
