@@ -38,6 +38,7 @@ module imb_code_store
   localparam int unsigned LLR_WORD_W = 4;
   localparam int unsigned LOGICAL_W = 4;
   localparam int unsigned JOB_TERM_W = ITER_W + MB_W + 1;
+  localparam int unsigned OSD_GROUP_SHIFT = $clog2(OSD_GROUP);
 
   // register images
   typedef struct packed {
@@ -87,6 +88,23 @@ module imb_code_store
   } outcome_reg_t;
 
   typedef struct packed {
+    logic [12:0] reserved_high;
+    logic [2:0]  order;
+    logic [1:0]  reserved_mid;
+    logic [5:0]  k;
+    logic [5:0]  reserved_low;
+    logic        accept;
+    logic        enable;
+  } osd_reg_t;
+
+  typedef struct packed {
+    logic [2:0]  reserved_high;
+    logic [12:0] cost_limit;
+    logic [8:0]  reserved_low;
+    logic [6:0]  threshold;
+  } osd_limits_reg_t;
+
+  typedef struct packed {
     logic [14:0] reserved_high;
     logic        valid;
     logic [2:0]  reserved_mid;
@@ -102,6 +120,8 @@ module imb_code_store
     deadline_reg_t    deadline;
     sliding_reg_t     sliding;
     commit_mask_reg_t commit_mask;
+    osd_reg_t         osd;
+    osd_limits_reg_t  osd_limits;
     outcome_reg_t     outcome;
     slot_reg_t        slot;
   } cfg_reg_t;
@@ -120,6 +140,8 @@ module imb_code_store
     logic                     deadline;
     logic                     sliding;
     logic                     commit_mask;
+    logic                     osd;
+    logic                     osd_limits;
     logic                     outcome;
     logic                     slot;
     logic [OUTCOME_ROW_W-1:0] outcome_row;
@@ -138,6 +160,8 @@ module imb_code_store
     field.deadline = (addr == REG_CFG_DEADLINE);
     field.sliding = (addr == REG_CFG_SLIDING);
     field.commit_mask = (addr == REG_CFG_COMMIT_MASK);
+    field.osd = (addr == REG_CFG_OSD);
+    field.osd_limits = (addr == REG_CFG_OSD_LIMITS);
     field.outcome = (addr[APB_ADDR_W-1:6] == REG_CFG_OUTCOME_MAP[APB_ADDR_W-1:6]);
     field.slot = (addr[APB_ADDR_W-1:9] == REG_CFG_SLOT_BASE[APB_ADDR_W-1:9])
                  && (int'(field.slot_row) < int'(MB_MAX));
@@ -154,6 +178,8 @@ module imb_code_store
     deadline_reg_t    deadline_reg;
     sliding_reg_t     sliding_reg;
     commit_mask_reg_t commit_mask_reg;
+    osd_reg_t         osd_reg;
+    osd_limits_reg_t  osd_limits_reg;
     outcome_reg_t     outcome_reg;
     slot_reg_t        slot_reg;
     slot_t            slot_selected;
@@ -193,6 +219,16 @@ module imb_code_store
     commit_mask_reg = '0;
     commit_mask_reg.mask = 24'(cfg.sliding.commit_mask);
 
+    osd_reg = '0;
+    osd_reg.enable = cfg.osd.enable;
+    osd_reg.accept = cfg.osd.accept;
+    osd_reg.k = 6'(cfg.osd.k);
+    osd_reg.order = 3'(cfg.osd.order);
+
+    osd_limits_reg = '0;
+    osd_limits_reg.threshold = 7'(cfg.osd.threshold);
+    osd_limits_reg.cost_limit = 13'(cfg.osd.cost_limit);
+
     outcome_reg = '0;
     outcome_reg.flips = 16'(cfg.outcome_map[field.outcome_row]);
 
@@ -207,6 +243,8 @@ module imb_code_store
            | ({APB_DATA_W{field.deadline}} & deadline_reg)
            | ({APB_DATA_W{field.sliding}} & sliding_reg)
            | ({APB_DATA_W{field.commit_mask}} & commit_mask_reg)
+           | ({APB_DATA_W{field.osd}} & osd_reg)
+           | ({APB_DATA_W{field.osd_limits}} & osd_limits_reg)
            | ({APB_DATA_W{field.outcome}} & outcome_reg)
            | ({APB_DATA_W{field.slot}} & slot_reg);
   endfunction
@@ -225,6 +263,9 @@ module imb_code_store
     cfg.norm = NORM_RESET;
     cfg.iter_cap = ITER_CAP_RESET;
     cfg.deadline = DEADLINE_RESET;
+    cfg.osd.k = OSD_K_RESET;
+    cfg.osd.order = OSD_ORDER_RESET;
+    cfg.osd.cost_limit = OSD_COST_LIMIT_RESET;
     for (int row = 0; row < OUTCOME_W; row++) begin
       cfg.outcome_map[row] = OUTCOME_W'(1) << row;
     end
@@ -241,6 +282,13 @@ module imb_code_store
            + CYCLES_W'(iterations);
   endfunction
 
+  // O(b) = OSD_FIXED_CYCLES + NB + K + 2*ceil(K/8)
+  function automatic logic [CYCLES_W-1:0] osd_cycles(logic [NB_W-1:0] nb, logic [OSD_K_W-1:0] k);
+    logic [OSD_K_W:0] groups;
+    groups = ({1'b0, k} + (OSD_K_W + 1)'(OSD_GROUP - 1)) >> OSD_GROUP_SHIFT;
+    return CYCLES_W'(OSD_FIXED_CYCLES) + CYCLES_W'(nb) + CYCLES_W'(k) + CYCLES_W'({groups, 1'b0});
+  endfunction
+
   localparam bank_cfg_t BANK_CFG_RESET = bank_reset_value();
   localparam logic [CYCLES_W-1:0] JOB_CYCLES_RESET = job_cycles(
       BANK_CFG_RESET.geometry.mb, BANK_CFG_RESET.geometry.nb, BANK_CFG_RESET.iter_cap
@@ -249,6 +297,10 @@ module imb_code_store
   // banks and commit state
   bank_cfg_array_t                                      cfg_q;
   logic            [        BANKS-1:0][   CYCLES_W-1:0] job_cycles_q;
+  logic            [        BANKS-1:0][   CYCLES_W-1:0] decode_cycles;
+  logic            [        BANKS-1:0][   CYCLES_W-1:0] osd_extra_cycles;
+  logic            [        BANKS-1:0][   CYCLES_W-1:0] bound_sum;
+  logic            [        BANKS-1:0]                  bound_carry;
   logic            [        BANKS-1:0][JOB_COUNT_W-1:0] job_count_q;
   commit_state_e                                        commit_state_q;
   logic                                                 active_bank_q;
@@ -290,6 +342,8 @@ module imb_code_store
   logic                                                 is_deadline;
   logic                                                 is_sliding;
   logic                                                 is_commit_mask;
+  logic                                                 is_osd;
+  logic                                                 is_osd_limits;
   logic                                                 is_outcome;
   logic                                                 is_slot;
   logic                                                 is_llr;
@@ -357,6 +411,8 @@ module imb_code_store
   assign is_deadline = req_field.deadline;
   assign is_sliding = req_field.sliding;
   assign is_commit_mask = req_field.commit_mask;
+  assign is_osd = req_field.osd;
+  assign is_osd_limits = req_field.osd_limits;
   assign is_outcome = req_field.outcome;
   assign is_slot = req_field.slot;
   assign is_llr = (req_addr[APB_ADDR_W-1:12] == REG_CFG_LLR_BASE[APB_ADDR_W-1:12])
@@ -365,7 +421,7 @@ module imb_code_store
                       && (int'(support_col) < int'(NB_MAX))
                       && (int'(support_half) < int'(SUPPORT_HALVES));
   assign is_flop = is_geometry || is_decode || is_threshold || is_deadline || is_sliding
-                   || is_commit_mask || is_outcome || is_slot;
+                   || is_commit_mask || is_osd || is_osd_limits || is_outcome || is_slot;
   assign is_table = is_llr || is_support;
   assign is_mapped = (req.addr[1:0] == 2'b00) && (is_flop || is_table);
 
@@ -437,6 +493,16 @@ module imb_code_store
     if (write_field.commit_mask) begin
       shadow_cfg_written.sliding.commit_mask = NB_MAX'(merged.commit_mask.mask);
     end
+    if (write_field.osd) begin
+      shadow_cfg_written.osd.enable = merged.osd.enable;
+      shadow_cfg_written.osd.accept = merged.osd.accept;
+      shadow_cfg_written.osd.k = OSD_K_W'(merged.osd.k);
+      shadow_cfg_written.osd.order = OSD_ORDER_W'(merged.osd.order);
+    end
+    if (write_field.osd_limits) begin
+      shadow_cfg_written.osd.threshold  = CONF_W'(merged.osd_limits.threshold);
+      shadow_cfg_written.osd.cost_limit = OSD_COST_W'(merged.osd_limits.cost_limit);
+    end
     if (write_field.outcome) begin
       shadow_cfg_written.outcome_map[write_field.outcome_row] = OUTCOME_W'(merged.outcome.flips);
     end
@@ -475,12 +541,21 @@ module imb_code_store
       end
     end
 
+    // job bound, with the OSD time added when the bank enables it, saturating
+    assign decode_cycles[bank] = job_cycles(
+        cfg_q[bank].geometry.mb, cfg_q[bank].geometry.nb, cfg_q[bank].iter_cap
+    );
+    assign osd_extra_cycles[bank] = {CYCLES_W{cfg_q[bank].osd.enable}} & osd_cycles(
+        cfg_q[bank].geometry.nb, cfg_q[bank].osd.k
+    );
+    assign {bound_carry[bank], bound_sum[bank]} = {1'b0, decode_cycles[bank]}
+                                                  + {1'b0, osd_extra_cycles[bank]};
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         job_cycles_q[bank] <= JOB_CYCLES_RESET;
       end else if (bank_written_q[bank]) begin
-        job_cycles_q[bank] <=
-            job_cycles(cfg_q[bank].geometry.mb, cfg_q[bank].geometry.nb, cfg_q[bank].iter_cap);
+        job_cycles_q[bank] <= bound_sum[bank] | {CYCLES_W{bound_carry[bank]}};
       end
     end
 
@@ -518,6 +593,7 @@ module imb_code_store
       .store_check_iter_cap_i(shadow_cfg.iter_cap),
       .store_check_logicals_i(shadow_cfg.logicals),
       .store_check_sliding_i (shadow_cfg.sliding),
+      .store_check_osd_i     (shadow_cfg.osd),
       .check_store_done_o    (check_done),
       .check_store_error_o   (check_error)
   );

@@ -12,6 +12,10 @@ module imb_commit_check
     input  logic         [       ITER_W-1:0] store_check_iter_cap_i,
     input  logic         [LOGICAL_CNT_W-1:0] store_check_logicals_i,
     input  sliding_cfg_t                     store_check_sliding_i,
+    // the accept limits of OSD are not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  osd_cfg_t                         store_check_osd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                             check_store_done_o,
     output logic         [      ERROR_W-1:0] check_store_error_o
 );
@@ -59,6 +63,7 @@ module imb_commit_check
   logic                                       iter_cap_error;
   logic                                       decode_error;
   logic                                       sliding_error;
+  logic                                       osd_error;
   logic         [  ERROR_W-1:0]               error_d;
   logic         [FRAMING_W-1:0]               framing_beats;
   logic         [FRAMING_W-1:0]               commit_beats;
@@ -229,6 +234,9 @@ module imb_commit_check
                              || (store_check_sliding_i.commit_rounds == '0)
                              || (store_check_sliding_i.commit_rounds >= geometry.rounds)
                              || commit_mask_error_q);
+  assign osd_error = store_check_osd_i.enable
+                     && ((store_check_osd_i.k == '0) || (int'(store_check_osd_i.k) > int'(K_MAX))
+                         || (store_check_osd_i.order > OSD_ORDER_W'(OSD_ORDER_MAX)));
 
   always_comb begin
     error_d = '0;
@@ -241,6 +249,7 @@ module imb_commit_check
     error_d[CERR_ITER_CAP] = iter_cap_error;
     error_d[CERR_DECODE] = decode_error;
     error_d[CERR_SLIDING] = sliding_error;
+    error_d[CERR_OSD] = osd_error;
   end
 
   // verdict

@@ -14,6 +14,7 @@ module imb_code_store_sva
     input bank_cfg_array_t                                     store_cfg_o,
     input logic                                                store_active_bank_o,
     input logic                                                store_configured_o,
+    input logic            [       BANKS-1:0][   CYCLES_W-1:0] store_job_cycles_o,
     input bank_event_t                                         ingest_store_bind_i,
     input bank_event_t                                         decision_store_release_i,
     input table_req_t                                          core_store_llr_req_i,
@@ -36,19 +37,21 @@ module imb_code_store_sva
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic                      busy;
-  logic                      llr_write_bank;
-  logic                      support_write_bank;
-  logic         [ BANKS-1:0] bound;
-  logic         [ BANKS-1:0] in_flight;
-  logic                      switch_allowed_q;
-  logic                      active_bank_q;
-  logic                      out_of_reset_q;
-  logic                      cfg_read_done;
-  logic                      cfg_write_done;
-  sliding_cfg_t              sliding_written;
-  bank_cfg_t                 active_cfg;
-  logic         [CERR_W-1:0] rules_failed;
+  logic                         busy;
+  logic                         llr_write_bank;
+  logic                         support_write_bank;
+  logic            [ BANKS-1:0] bound;
+  logic            [ BANKS-1:0] in_flight;
+  logic                         switch_allowed_q;
+  logic                         active_bank_q;
+  logic                         out_of_reset_q;
+  logic                         cfg_read_done;
+  logic                         cfg_write_done;
+  sliding_cfg_t                 sliding_written;
+  osd_cfg_t                     osd_written;
+  bank_cfg_array_t              previous_cfg_q;
+  bank_cfg_t                    active_cfg;
+  logic            [CERR_W-1:0] rules_failed;
 
   // commit rules from the rule table, evaluated on the whole shadow bank at once
   /* verilator lint_off UNUSEDSIGNAL */
@@ -106,7 +109,24 @@ module imb_code_store_sva
                            && ((int'(cfg.geometry.rounds) < 2) || (cfg.sliding.commit_rounds == '0)
                                || (cfg.sliding.commit_rounds >= cfg.geometry.rounds)
                                || mask_missing);
+    failed[CERR_OSD] = cfg.osd.enable
+                       && ((cfg.osd.k == '0) || (int'(cfg.osd.k) > int'(K_MAX))
+                           || (int'(cfg.osd.order) > int'(OSD_ORDER_MAX)));
     return failed;
+  endfunction
+
+  // J(b), plus O(b) with OSD enabled, saturating at the width of the bound
+  function automatic int unsigned expected_job_cycles(bank_cfg_t cfg);
+    int unsigned issue;
+    int unsigned bound;
+    issue = (int'(cfg.geometry.mb) > int'(PIPE_DEPTH)) ? int'(cfg.geometry.mb) : PIPE_DEPTH;
+    bound = JOB_FIXED_CYCLES + 2 * int'(cfg.geometry.nb) + (int'(cfg.iter_cap) + 1) * issue
+            + 3 * PIPE_DEPTH;
+    if (cfg.osd.enable) begin
+      bound += OSD_FIXED_CYCLES + int'(cfg.geometry.nb) + int'(cfg.osd.k)
+               + 2 * ((int'(cfg.osd.k) + OSD_GROUP - 1) / OSD_GROUP);
+    end
+    return (bound >= (1 << CYCLES_W)) ? (1 << CYCLES_W) - 1 : bound;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -230,6 +250,13 @@ module imb_code_store_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     check_done && (check_error == '0) && shadow_cfg.sliding.enable);
 
+  c_osd_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_done && check_error[CERR_OSD]);
+
+  c_osd_accepted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done && (check_error == '0) && shadow_cfg.osd.enable);
+
   // sliding-window fields of the shadow bank: read, written with strobes, copied, reset
   assign cfg_read_done = regfile_store_cfg_req_i.valid && !regfile_store_cfg_req_i.write
                          && store_regfile_cfg_rsp_o.done && !store_regfile_cfg_rsp_o.error;
@@ -282,6 +309,108 @@ module imb_code_store_sva
   ) && $stable(
       shadow_cfg.sliding.commit_rounds
   ));
+
+  // Both OSD registers are merged into one struct here, and each write check reads only the
+  // fields of its own register.
+  always_comb begin
+    osd_written = shadow_cfg.osd;
+    if (regfile_store_cfg_req_i.strb[0]) begin
+      osd_written.enable = regfile_store_cfg_req_i.wdata[0];
+      osd_written.accept = regfile_store_cfg_req_i.wdata[1];
+      osd_written.threshold = CONF_W'(regfile_store_cfg_req_i.wdata[6:0]);
+    end
+    if (regfile_store_cfg_req_i.strb[1]) begin
+      osd_written.k = OSD_K_W'(regfile_store_cfg_req_i.wdata[13:8]);
+    end
+    if (regfile_store_cfg_req_i.strb[2]) begin
+      osd_written.order = OSD_ORDER_W'(regfile_store_cfg_req_i.wdata[18:16]);
+      osd_written.cost_limit[7:0] = regfile_store_cfg_req_i.wdata[23:16];
+    end
+    if (regfile_store_cfg_req_i.strb[3]) begin
+      osd_written.cost_limit[12:8] = regfile_store_cfg_req_i.wdata[28:24];
+    end
+  end
+
+  a_osd_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_read_done && (regfile_store_cfg_req_i.addr == REG_CFG_OSD)
+    |-> (store_regfile_cfg_rsp_o.rdata
+         == {13'b0, 3'(shadow_cfg.osd.order), 2'b0, 6'(shadow_cfg.osd.k), 6'b0,
+             shadow_cfg.osd.accept, shadow_cfg.osd.enable}));
+
+  a_osd_limits_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_read_done && (regfile_store_cfg_req_i.addr == REG_CFG_OSD_LIMITS)
+    |-> (store_regfile_cfg_rsp_o.rdata
+         == {3'b0, 13'(shadow_cfg.osd.cost_limit), 9'b0, 7'(shadow_cfg.osd.threshold)}));
+
+  a_osd_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_OSD) ##1 out_of_reset_q [*2]
+    |-> (shadow_cfg.osd.enable == $past(
+      osd_written.enable, 2
+  )) && (shadow_cfg.osd.accept == $past(
+      osd_written.accept, 2
+  )) && (shadow_cfg.osd.k == $past(
+      osd_written.k, 2
+  )) && (shadow_cfg.osd.order == $past(
+      osd_written.order, 2
+  )) && $stable(
+      shadow_cfg.osd.threshold
+  ) && $stable(
+      shadow_cfg.osd.cost_limit
+  ));
+
+  a_osd_limits_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_OSD_LIMITS) ##1 out_of_reset_q [*2]
+    |-> (shadow_cfg.osd.threshold == $past(
+      osd_written.threshold, 2
+  )) && (shadow_cfg.osd.cost_limit == $past(
+      osd_written.cost_limit, 2
+  )) && $stable(
+      shadow_cfg.osd.enable
+  ) && $stable(
+      shadow_cfg.osd.accept
+  ) && $stable(
+      shadow_cfg.osd.k
+  ) && $stable(
+      shadow_cfg.osd.order
+  ));
+
+  a_osd_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> (store_cfg_o[0].osd == store_cfg_o[1].osd)
+      && !store_cfg_o[0].osd.enable && !store_cfg_o[0].osd.accept
+      && (store_cfg_o[0].osd.k == OSD_K_RESET) && (store_cfg_o[0].osd.order == OSD_ORDER_RESET)
+      && (store_cfg_o[0].osd.threshold == '0)
+      && (store_cfg_o[0].osd.cost_limit == OSD_COST_LIMIT_RESET));
+
+  c_osd_written :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_OSD)
+    && (regfile_store_cfg_req_i.strb == '1));
+
+  // job bound of a bank whose fields have settled
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_cfg_q <= '0;
+    end else begin
+      previous_cfg_q <= store_cfg_o;
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_job_bound
+    a_job_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_of_reset_q && (store_cfg_o[bank] == previous_cfg_q[bank])
+      |-> (int'(store_job_cycles_o[bank]) == expected_job_cycles(
+        store_cfg_o[bank]
+    )));
+
+    c_job_bound_osd :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      store_cfg_o[bank].osd.enable && (store_active_bank_o == BANK_W'(bank)));
+  end
 
   assign active_cfg = store_cfg_o[store_active_bank_o];
 
