@@ -26,8 +26,10 @@ module imb_decision
 );
 
   typedef struct packed {
-    logic           hist_eligible;
-    decision_beat_t beat;
+    logic [OSD_COST_W-1:0] osd_cost;
+    logic                  osd_hist_eligible;
+    logic                  hist_eligible;
+    decision_beat_t        beat;
   } out_entry_t;
 
   localparam int unsigned ENTRY_W = $bits(out_entry_t);
@@ -36,6 +38,10 @@ module imb_decision
   logic       [   OUTCOME_W-1:0][OUTCOME_W-1:0] token_outcome_map;
   logic       [   OUTCOME_W-1:0]                token_check_mask;
   logic       [      CONF_W-1:0]                token_threshold;
+  logic                                         token_osd_accept;
+  logic       [      CONF_W-1:0]                token_osd_threshold;
+  logic       [  OSD_COST_W-1:0]                token_osd_cost_limit;
+  logic                                         token_osd_limits_pass;
   logic                                         token_decoded;
   logic       [CORRECTION_W-1:0]                token_correction;
   logic       [   OUTCOME_W-1:0]                token_corrected;
@@ -61,6 +67,9 @@ module imb_decision
   assign token_outcome_map = store_cfg_i[core_decision_token_i.bank].outcome_map;
   assign token_check_mask = store_cfg_i[core_decision_token_i.bank].check_mask;
   assign token_threshold = store_cfg_i[core_decision_token_i.bank].threshold;
+  assign token_osd_accept = store_cfg_i[core_decision_token_i.bank].osd.accept;
+  assign token_osd_threshold = store_cfg_i[core_decision_token_i.bank].osd.threshold;
+  assign token_osd_cost_limit = store_cfg_i[core_decision_token_i.bank].osd.cost_limit;
   assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
   assign token_correction = token_decoded ? core_decision_token_i.correction : '0;
 
@@ -72,6 +81,9 @@ module imb_decision
   end
 
   assign token_checks_pass = ((token_corrected & token_check_mask) == '0);
+  assign token_osd_limits_pass = token_osd_accept
+                                 && (core_decision_token_i.confidence >= token_osd_threshold)
+                                 && (core_decision_token_i.osd_cost <= token_osd_cost_limit);
 
   always_comb begin
     fifo_push_entry = '0;
@@ -83,9 +95,17 @@ module imb_decision
       fifo_push_entry.beat.iterations = 6'(core_decision_token_i.iterations);
       fifo_push_entry.beat.confidence = core_decision_token_i.confidence;
       fifo_push_entry.beat.correction = token_correction;
+      fifo_push_entry.beat.osd = core_decision_token_i.osd;
       fifo_push_entry.hist_eligible = core_decision_token_i.converged && token_checks_pass;
-      fifo_push_entry.beat.accept = core_decision_token_i.converged && token_checks_pass
-                                    && (core_decision_token_i.confidence >= token_threshold);
+      fifo_push_entry.osd_hist_eligible = core_decision_token_i.osd && token_checks_pass;
+      fifo_push_entry.osd_cost = core_decision_token_i.osd_cost;
+      if (core_decision_token_i.converged) begin
+        fifo_push_entry.beat.accept = token_checks_pass
+                                      && (core_decision_token_i.confidence >= token_threshold);
+      end else begin
+        fifo_push_entry.beat.accept = core_decision_token_i.osd && token_checks_pass
+                                      && token_osd_limits_pass;
+      end
     end
   end
 
@@ -126,6 +146,8 @@ module imb_decision
     decision_stats_event_o.valid = axis_take;
     if (fifo_pop_valid) begin
       decision_stats_event_o.hist_eligible = fifo_pop_entry.hist_eligible;
+      decision_stats_event_o.osd_hist_eligible = fifo_pop_entry.osd_hist_eligible;
+      decision_stats_event_o.osd_cost = fifo_pop_entry.osd_cost;
       decision_stats_event_o.beat = fifo_pop_entry.beat;
     end
   end

@@ -2,7 +2,8 @@ module imb_decision_sva
   import imb_pkg::*;
 #(
     parameter int unsigned FIFO_COUNT_W = $clog2(OUT_FIFO_DEPTH + 1),
-    parameter int unsigned ENTRY_W = $bits(decision_beat_t) + 1
+    parameter int unsigned BEAT_W = $bits(decision_beat_t),
+    parameter int unsigned ENTRY_W = BEAT_W + 2 + OSD_COST_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,6 +31,11 @@ module imb_decision_sva
   decision_beat_t axis_beat;
   decision_beat_t push_beat;
   logic push_eligible;
+  logic push_osd_eligible;
+  logic [OSD_COST_W-1:0] push_osd_cost;
+  osd_cfg_t token_osd_cfg;
+  logic token_checks_pass;
+  logic token_osd_accept;
   logic token_decoded;
   logic token_waiting;
   logic axis_take;
@@ -54,8 +60,16 @@ module imb_decision_sva
   logic [WINDOWS-1:0][CYCLES_W-1:0] previous_deadline_q;
 
   assign axis_beat = decision_beat_t'(m_axis_tdata_o);
-  assign push_beat = decision_beat_t'(fifo_push_entry[ENTRY_W-2:0]);
-  assign push_eligible = fifo_push_entry[ENTRY_W-1];
+  assign push_beat = decision_beat_t'(fifo_push_entry[BEAT_W-1:0]);
+  assign push_eligible = fifo_push_entry[BEAT_W];
+  assign push_osd_eligible = fifo_push_entry[BEAT_W+1];
+  assign push_osd_cost = fifo_push_entry[BEAT_W+2+:OSD_COST_W];
+  assign token_osd_cfg = store_cfg_i[core_decision_token_i.bank].osd;
+  assign token_checks_pass =
+      ((push_beat.corrected & store_cfg_i[core_decision_token_i.bank].check_mask) == '0);
+  assign token_osd_accept = core_decision_token_i.osd && token_checks_pass && token_osd_cfg.accept
+                            && (core_decision_token_i.confidence >= token_osd_cfg.threshold)
+                            && (core_decision_token_i.osd_cost <= token_osd_cfg.cost_limit);
   assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
   assign token_waiting = core_decision_token_valid_i && !decision_core_token_ready_o;
   assign axis_take = m_axis_tvalid_o && m_axis_tready_i;
@@ -199,10 +213,22 @@ module imb_decision_sva
     token_take |-> push_eligible == (token_decoded && core_decision_token_i.converged
         && ((push_beat.corrected & store_cfg_i[core_decision_token_i.bank].check_mask) == '0)));
 
+  a_osd_eligible_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (push_osd_eligible == (token_decoded && core_decision_token_i.osd
+                                          && token_checks_pass))
+                   && (push_osd_cost == core_decision_token_i.osd_cost));
+
+  // a converged token is judged by the threshold alone, whatever its osd bit
   a_accept_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_take |-> push_beat.accept == (push_eligible
-        && (core_decision_token_i.confidence >= store_cfg_i[core_decision_token_i.bank].threshold)));
+        && (core_decision_token_i.confidence >= store_cfg_i[core_decision_token_i.bank].threshold)
+        || (token_decoded && !core_decision_token_i.converged && token_osd_accept)));
+
+  a_push_osd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (push_beat.osd == (token_decoded && core_decision_token_i.osd)));
 
   a_push_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -230,11 +256,11 @@ module imb_decision_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axis_tvalid_o && (axis_beat.status != 2'(STATUS_DECODED))
     |-> !axis_beat.accept && !axis_beat.converged && (axis_beat.iterations == '0)
-        && (axis_beat.confidence == '0) && (axis_beat.correction == '0));
+        && (axis_beat.confidence == '0) && (axis_beat.correction == '0) && !axis_beat.osd);
 
   a_axis_accept_converged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axis_tvalid_o && axis_beat.accept |-> axis_beat.converged);
+    m_axis_tvalid_o && axis_beat.accept |-> axis_beat.converged || axis_beat.osd);
 
   a_stats_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -249,10 +275,26 @@ module imb_decision_sva
     axis_take && decision_stats_event_o.hist_eligible
     |-> (axis_beat.status == 2'(STATUS_DECODED)) && axis_beat.converged);
 
+  a_stats_osd_eligible :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axis_take && decision_stats_event_o.osd_hist_eligible
+    |-> (axis_beat.status == 2'(STATUS_DECODED)) && axis_beat.osd);
+
   c_accept_at_threshold :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     token_take && token_decoded && core_decision_token_i.converged
     && (core_decision_token_i.confidence == store_cfg_i[core_decision_token_i.bank].threshold));
+
+  c_osd_accept_at_limits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && token_decoded && !core_decision_token_i.converged && token_osd_accept
+    && (core_decision_token_i.confidence == token_osd_cfg.threshold)
+    && (core_decision_token_i.osd_cost == token_osd_cfg.cost_limit));
+
+  c_osd_reject_cost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && token_decoded && core_decision_token_i.osd && token_checks_pass
+    && token_osd_cfg.accept && (core_decision_token_i.osd_cost > token_osd_cfg.cost_limit));
 
   c_output_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_full && core_decision_token_valid_i);
