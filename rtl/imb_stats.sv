@@ -10,6 +10,7 @@ module imb_stats
     input ingest_event_t ingest_stats_event_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic core_stats_window_i,
+    input osd_event_t core_stats_osd_i,
 
     input  logic            regfile_stats_snapshot_i,
     input  logic            regfile_stats_clear_i,
@@ -18,6 +19,8 @@ module imb_stats
 
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned HIST_SHIFT = CONF_W - $clog2(HIST_BINS);
+  localparam int unsigned BIN_W = $clog2(HIST_BINS);
+  localparam int unsigned COST_BIN_SHIFT = 4;
 
   typedef enum int unsigned {
     COUNT_DECISIONS = 0,
@@ -27,16 +30,32 @@ module imb_stats
     COUNT_TIMEOUTS = 4,
     COUNT_TAG_GAPS = 5,
     COUNT_WINDOWS = 6,
-    COUNT_OVERRUNS = 7
+    COUNT_OVERRUNS = 7,
+    COUNT_OSD_RUNS = 8,
+    COUNT_OSD_SOLVED = 9,
+    COUNT_OSD_ACCEPTS = 10
   } counter_e;
 
-  localparam int unsigned COUNTERS = STAT_COUNTERS + 2;
+  localparam int unsigned COUNTERS = COUNT_OSD_ACCEPTS + 1;
   localparam int unsigned DECISION_COUNTERS = COUNT_TIMEOUTS + 1;
 
   typedef logic [COUNTER_W-1:0] counter_t;
 
   counter_t        [         COUNTERS-1:0] live_count_q;
   counter_t        [        HIST_BINS-1:0] live_hist_q;
+  counter_t        [        HIST_BINS-1:0] live_osd_conf_hist_q;
+  counter_t        [        HIST_BINS-1:0] live_osd_cost_hist_q;
+  logic                                    osd_accept_increment;
+  logic                                    osd_accept_increment_q;
+  logic            [        HIST_BINS-1:0] osd_conf_hit;
+  logic            [        HIST_BINS-1:0] osd_cost_hit;
+  logic            [        HIST_BINS-1:0] osd_conf_increment_q;
+  logic            [        HIST_BINS-1:0] osd_cost_increment_q;
+  logic            [            BIN_W-1:0] osd_cost_bin;
+  counter_t        [        HIST_BINS-1:0] osd_conf_next;
+  logic            [        HIST_BINS-1:0] osd_conf_full;
+  counter_t        [        HIST_BINS-1:0] osd_cost_next;
+  logic            [        HIST_BINS-1:0] osd_cost_full;
   logic            [DECISION_COUNTERS-1:0] decision_increment;
   logic            [DECISION_COUNTERS-1:0] decision_increment_q;
   logic            [         COUNTERS-1:0] count_increment;
@@ -64,7 +83,14 @@ module imb_stats
         && (decision_stats_event_i.beat.status == STATUS_TIMEOUT);
   end
 
+  assign osd_accept_increment = decision_stats_event_i.valid && decision_stats_event_i.beat.accept
+                                && !decision_stats_event_i.beat.converged;
+
   assign event_bin = decision_stats_event_i.beat.confidence[CONF_W-1:HIST_SHIFT];
+
+  // costs of 256 and more share the last bin
+  assign osd_cost_bin = (decision_stats_event_i.osd_cost[OSD_COST_W-1:COST_BIN_SHIFT+BIN_W] != '0)
+                        ? '1 : decision_stats_event_i.osd_cost[COST_BIN_SHIFT+:BIN_W];
 
   // The bin comes from the beat at the head of the output queue, which is
   // known before the handshake, so the handshake only gates the increment.
@@ -75,15 +101,30 @@ module imb_stats
 
   assign hist_increment = hist_hit & {HIST_BINS{decision_stats_event_i.valid}};
 
+  always_comb begin
+    osd_conf_hit = '0;
+    osd_cost_hit = '0;
+    osd_conf_hit[event_bin] = decision_stats_event_i.valid
+                              && decision_stats_event_i.osd_hist_eligible;
+    osd_cost_hit[osd_cost_bin] = decision_stats_event_i.valid
+                                 && decision_stats_event_i.osd_hist_eligible;
+  end
+
   // The decoded decision event is registered before it enables a counter, to keep
   // m_axis_tready_i off the counter enables. A decision counts one cycle after it leaves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_increment_q <= '0;
       hist_increment_q <= '0;
+      osd_accept_increment_q <= 1'b0;
+      osd_conf_increment_q <= '0;
+      osd_cost_increment_q <= '0;
     end else begin
       decision_increment_q <= decision_increment;
       hist_increment_q <= hist_increment;
+      osd_accept_increment_q <= osd_accept_increment;
+      osd_conf_increment_q <= osd_conf_hit;
+      osd_cost_increment_q <= osd_cost_hit;
     end
   end
 
@@ -94,6 +135,9 @@ module imb_stats
     count_increment[COUNT_TAG_GAPS] = ingest_stats_event_i.tag_gap;
     count_increment[COUNT_WINDOWS] = core_stats_window_i;
     count_increment[COUNT_OVERRUNS] = ingest_stats_event_i.overrun;
+    count_increment[COUNT_OSD_RUNS] = core_stats_osd_i.run;
+    count_increment[COUNT_OSD_SOLVED] = core_stats_osd_i.solved;
+    count_increment[COUNT_OSD_ACCEPTS] = osd_accept_increment_q;
   end
 
   // Next values with their carry out, which also flags saturation. The carry
@@ -104,6 +148,8 @@ module imb_stats
 
   for (genvar bin = 0; bin < HIST_BINS; bin++) begin : g_hist_next
     assign {hist_full[bin], hist_next[bin]} = {1'b0, live_hist_q[bin]} + 1'b1;
+    assign {osd_conf_full[bin], osd_conf_next[bin]} = {1'b0, live_osd_conf_hist_q[bin]} + 1'b1;
+    assign {osd_cost_full[bin], osd_cost_next[bin]} = {1'b0, live_osd_cost_hist_q[bin]} + 1'b1;
   end
 
   // live counters, saturating; a clear drops the increment of its own cycle
@@ -129,6 +175,26 @@ module imb_stats
         live_hist_q[bin] <= hist_next[bin];
       end
     end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_osd_conf_hist_q[bin] <= '0;
+      end else if (regfile_stats_clear_i) begin
+        live_osd_conf_hist_q[bin] <= '0;
+      end else if (osd_conf_increment_q[bin] && !osd_conf_full[bin]) begin
+        live_osd_conf_hist_q[bin] <= osd_conf_next[bin];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_osd_cost_hist_q[bin] <= '0;
+      end else if (regfile_stats_clear_i) begin
+        live_osd_cost_hist_q[bin] <= '0;
+      end else if (osd_cost_increment_q[bin] && !osd_cost_full[bin]) begin
+        live_osd_cost_hist_q[bin] <= osd_cost_next[bin];
+      end
+    end
   end
 
   // snapshot takes the values held before this cycle's increment or clear
@@ -145,6 +211,11 @@ module imb_stats
       snapshot_q.windows <= live_count_q[COUNT_WINDOWS];
       snapshot_q.overruns <= live_count_q[COUNT_OVERRUNS];
       snapshot_q.hist <= live_hist_q;
+      snapshot_q.osd_runs <= live_count_q[COUNT_OSD_RUNS];
+      snapshot_q.osd_solved <= live_count_q[COUNT_OSD_SOLVED];
+      snapshot_q.osd_accepts <= live_count_q[COUNT_OSD_ACCEPTS];
+      snapshot_q.osd_conf_hist <= live_osd_conf_hist_q;
+      snapshot_q.osd_cost_hist <= live_osd_cost_hist_q;
     end
   end
 

@@ -211,6 +211,7 @@ module imb_top
       .decision_stats_event_i  (decision_stats_event),
       .ingest_stats_event_i    (ingest_event),
       .core_stats_window_i     (core_stats_window),
+      .core_stats_osd_i        ('0),
       .regfile_stats_snapshot_i(regfile_stats_snapshot),
       .regfile_stats_clear_i   (regfile_stats_clear),
       .stats_regfile_snapshot_o(stats_regfile_snapshot)

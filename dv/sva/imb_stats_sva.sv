@@ -8,14 +8,17 @@ module imb_stats_sva
     input ingest_event_t                             ingest_stats_event_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                      core_stats_window_i,
+    input osd_event_t                                core_stats_osd_i,
     input logic                                      regfile_stats_snapshot_i,
     input logic                                      regfile_stats_clear_i,
     input stats_snapshot_t                           stats_regfile_snapshot_o,
-    input logic            [STAT_COUNTERS+1:0][31:0] live_count_q,
-    input logic            [    HIST_BINS-1:0][31:0] live_hist_q
+    input logic            [STAT_COUNTERS+4:0][31:0] live_count_q,
+    input logic            [    HIST_BINS-1:0][31:0] live_hist_q,
+    input logic            [    HIST_BINS-1:0][31:0] live_osd_conf_hist_q,
+    input logic            [    HIST_BINS-1:0][31:0] live_osd_cost_hist_q
 );
 
-  localparam int unsigned COUNTERS = STAT_COUNTERS + 2;
+  localparam int unsigned COUNTERS = STAT_COUNTERS + 5;
   localparam int unsigned SUM_W = 32 + $clog2(HIST_BINS) + 1;
 
   // counter order of the live counters
@@ -27,8 +30,21 @@ module imb_stats_sva
   localparam int unsigned TAG_GAPS = 5;
   localparam int unsigned DECODED_WINDOWS = 6;
   localparam int unsigned OVERRUNS = 7;
+  localparam int unsigned OSD_RUNS = 8;
+  localparam int unsigned OSD_SOLVED = 9;
+  localparam int unsigned OSD_ACCEPTS = 10;
 
   logic [SUM_W-1:0] hist_sum;
+  logic [SUM_W-1:0] osd_conf_sum;
+  logic [SUM_W-1:0] osd_cost_sum;
+  logic osd_accept_left_q;
+  logic [HIST_BINS-1:0] osd_conf_left_q;
+  logic [HIST_BINS-1:0] osd_cost_left_q;
+  logic [HIST_BINS-1:0] previous_osd_conf_bin_q;
+  logic [HIST_BINS-1:0] previous_osd_cost_bin_q;
+  logic [HIST_BINS-1:0][31:0] previous_osd_conf_q;
+  logic [HIST_BINS-1:0][31:0] previous_osd_cost_q;
+  int unsigned osd_cost_bin;
   logic [SUM_W-1:0] error_sum;
   logic decisions_saturated;
   logic [COUNTERS-1:0][31:0] previous_count_q;
@@ -49,6 +65,18 @@ module imb_stats_sva
     end
   end
 
+  always_comb begin
+    osd_conf_sum = '0;
+    osd_cost_sum = '0;
+    for (int bin = 0; bin < HIST_BINS; bin++) begin
+      osd_conf_sum = osd_conf_sum + SUM_W'(live_osd_conf_hist_q[bin]);
+      osd_cost_sum = osd_cost_sum + SUM_W'(live_osd_cost_hist_q[bin]);
+    end
+  end
+
+  assign osd_cost_bin = (int'(decision_stats_event_i.osd_cost) / 16 > 15)
+                        ? 15 : int'(decision_stats_event_i.osd_cost) / 16;
+
   assign error_sum = SUM_W'(live_count_q[FRAME_ERRORS]) + SUM_W'(live_count_q[TIMEOUTS]);
   assign decisions_saturated = (live_count_q[DECISIONS] == '1);
 
@@ -57,10 +85,22 @@ module imb_stats_sva
     if (!rst_ni) begin
       decision_left_q <= '0;
       bin_left_q <= '0;
+      osd_accept_left_q <= 1'b0;
+      osd_conf_left_q <= '0;
+      osd_cost_left_q <= '0;
     end else begin
       decision_left_q <= '0;
       bin_left_q <= '0;
+      osd_accept_left_q <= 1'b0;
+      osd_conf_left_q <= '0;
+      osd_cost_left_q <= '0;
       if (decision_stats_event_i.valid) begin
+        osd_accept_left_q <= decision_stats_event_i.beat.accept
+                             && !decision_stats_event_i.beat.converged;
+        if (decision_stats_event_i.osd_hist_eligible) begin
+          osd_conf_left_q[decision_stats_event_i.beat.confidence[CONF_W-1:CONF_W-4]] <= 1'b1;
+          osd_cost_left_q[osd_cost_bin] <= 1'b1;
+        end
         decision_left_q[DECISIONS] <= 1'b1;
         decision_left_q[ACCEPTS] <= decision_stats_event_i.beat.accept;
         decision_left_q[CONVERGED] <= decision_stats_event_i.beat.converged;
@@ -79,6 +119,9 @@ module imb_stats_sva
     event_increment[TAG_GAPS] = ingest_stats_event_i.tag_gap;
     event_increment[DECODED_WINDOWS] = core_stats_window_i;
     event_increment[OVERRUNS] = ingest_stats_event_i.overrun;
+    event_increment[OSD_RUNS] = core_stats_osd_i.run;
+    event_increment[OSD_SOLVED] = core_stats_osd_i.solved;
+    event_increment[OSD_ACCEPTS] = osd_accept_left_q;
   end
 
   // values of the previous cycle
@@ -91,7 +134,15 @@ module imb_stats_sva
       previous_increment_q <= '0;
       previous_bin_q <= '0;
       previous_output_q <= '0;
+      previous_osd_conf_q <= '0;
+      previous_osd_cost_q <= '0;
+      previous_osd_conf_bin_q <= '0;
+      previous_osd_cost_bin_q <= '0;
     end else begin
+      previous_osd_conf_q <= live_osd_conf_hist_q;
+      previous_osd_cost_q <= live_osd_cost_hist_q;
+      previous_osd_conf_bin_q <= osd_conf_left_q;
+      previous_osd_cost_bin_q <= osd_cost_left_q;
       previous_output_q <= stats_regfile_snapshot_o;
       previous_count_q <= live_count_q;
       previous_hist_q <= live_hist_q;
@@ -118,12 +169,18 @@ module imb_stats_sva
         && (stats_regfile_snapshot_o.tag_gaps == previous_count_q[TAG_GAPS])
         && (stats_regfile_snapshot_o.windows == previous_count_q[DECODED_WINDOWS])
         && (stats_regfile_snapshot_o.overruns == previous_count_q[OVERRUNS])
-        && (stats_regfile_snapshot_o.hist == previous_hist_q));
+        && (stats_regfile_snapshot_o.hist == previous_hist_q)
+        && (stats_regfile_snapshot_o.osd_runs == previous_count_q[OSD_RUNS])
+        && (stats_regfile_snapshot_o.osd_solved == previous_count_q[OSD_SOLVED])
+        && (stats_regfile_snapshot_o.osd_accepts == previous_count_q[OSD_ACCEPTS])
+        && (stats_regfile_snapshot_o.osd_conf_hist == previous_osd_conf_q)
+        && (stats_regfile_snapshot_o.osd_cost_hist == previous_osd_cost_q));
 
   // clear
   a_clear_zeroes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    previous_clear_q |-> (live_count_q == '0) && (live_hist_q == '0));
+    previous_clear_q |-> (live_count_q == '0) && (live_hist_q == '0)
+                         && (live_osd_conf_hist_q == '0) && (live_osd_cost_hist_q == '0));
 
   // counting
   for (genvar index = 0; index < COUNTERS; index++) begin : g_count
@@ -140,6 +197,18 @@ module imb_stats_sva
       !previous_clear_q
       |-> (live_hist_q[bin] == previous_hist_q[bin]
           + 32'(previous_bin_q[bin] && (previous_hist_q[bin] != '1))));
+
+    a_osd_conf_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !previous_clear_q
+      |-> (live_osd_conf_hist_q[bin] == previous_osd_conf_q[bin]
+          + 32'(previous_osd_conf_bin_q[bin] && (previous_osd_conf_q[bin] != '1))));
+
+    a_osd_cost_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !previous_clear_q
+      |-> (live_osd_cost_hist_q[bin] == previous_osd_cost_q[bin]
+          + 32'(previous_osd_cost_bin_q[bin] && (previous_osd_cost_q[bin] != '1))));
   end
 
   // counter invariants below saturation
@@ -158,6 +227,36 @@ module imb_stats_sva
   a_hist_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !decisions_saturated |-> hist_sum <= SUM_W'(live_count_q[CONVERGED]));
+
+  // a solved pass is always a run as well
+  a_osd_solved_is_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_stats_osd_i.solved |-> core_stats_osd_i.run);
+
+  a_osd_solved_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_count_q[OSD_SOLVED] <= live_count_q[OSD_RUNS]);
+
+  a_osd_accepts_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    live_count_q[OSD_ACCEPTS] <= live_count_q[ACCEPTS]);
+
+  a_osd_hists_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !decisions_saturated |-> (osd_conf_sum <= SUM_W'(live_count_q[DECISIONS]))
+                             && (osd_cost_sum == osd_conf_sum));
+
+  c_osd_run_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_stats_osd_i.run);
+
+  c_osd_solved_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_stats_osd_i.solved);
+
+  c_osd_accept_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) osd_accept_left_q);
+
+  c_osd_cost_last_bin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) osd_cost_left_q[HIST_BINS-1]);
 
   c_snapshot_and_clear :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
