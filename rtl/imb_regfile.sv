@@ -82,6 +82,7 @@ module imb_regfile
   logic                                      apb_setup;
   logic                                      apb_access;
   logic                                      addr_local;
+  logic                                      addr_osd_hist;
   logic                                      addr_aligned;
   logic                                      local_setup;
   logic                                      local_write_setup;
@@ -111,8 +112,13 @@ module imb_regfile
   // apb phases
   assign apb_setup = psel_i && !penable_i;
   assign apb_access = psel_i && penable_i;
-  assign addr_local = (paddr_i < REG_CFG_GEOMETRY);
   assign addr_aligned = (paddr_i[1:0] == 2'b00);
+
+  // The OSD histograms sit above the configuration space but are served here. A misaligned
+  // address in their range still goes to the code store, which refuses it without a wait state.
+  assign addr_osd_hist = (paddr_i[APB_ADDR_W-1:7] == REG_OSD_CONF_HIST_BASE[APB_ADDR_W-1:7])
+                         && addr_aligned;
+  assign addr_local = (paddr_i < REG_CFG_GEOMETRY) || addr_osd_hist;
   assign local_setup = apb_setup && addr_local;
 
   // Local writes answer from the setup phase. Local reads wait one cycle and
@@ -184,6 +190,21 @@ module imb_regfile
     end else if (paddr_i == REG_STAT_OVERRUNS) begin
       local_read_only = 1'b1;
       local_rdata = stats_regfile_snapshot_i.overruns;
+    end else if (paddr_i == REG_STAT_OSD_RUNS) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.osd_runs;
+    end else if (paddr_i == REG_STAT_OSD_SOLVED) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.osd_solved;
+    end else if (paddr_i == REG_STAT_OSD_ACCEPTS) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.osd_accepts;
+    end else if (addr_osd_hist && (paddr_i < REG_OSD_COST_HIST_BASE)) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.osd_conf_hist[hist_index];
+    end else if (addr_osd_hist) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.osd_cost_hist[hist_index];
     end else begin
       local_hit = 1'b0;
     end

@@ -28,11 +28,18 @@ module imb_regfile_sva
 );
 
   localparam int unsigned IRQ_W = 6;
+  localparam logic [APB_ADDR_W-1:0] OSD_GAP_END = 14'h0500;
 
   logic             access;
   logic             complete;
   logic             setup;
   logic             addr_config;
+  logic             addr_osd_conf;
+  logic             addr_osd_cost;
+  logic             addr_osd_gap;
+  logic [      3:0] osd_bin;
+  logic [     31:0] osd_conf_word;
+  logic [     31:0] osd_cost_word;
   logic             addr_table;
   logic             addr_mapped;
   logic             addr_read_only;
@@ -47,7 +54,16 @@ module imb_regfile_sva
   assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i;
   assign complete = access && pready_o;
-  assign addr_config = (paddr_i >= REG_CFG_GEOMETRY);
+  assign addr_osd_conf = (paddr_i[1:0] == 2'b00) && (paddr_i >= REG_OSD_CONF_HIST_BASE)
+                         && (paddr_i < REG_OSD_CONF_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS));
+  assign addr_osd_cost = (paddr_i[1:0] == 2'b00) && (paddr_i >= REG_OSD_COST_HIST_BASE)
+                         && (paddr_i < REG_OSD_COST_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS));
+  assign addr_osd_gap = (paddr_i >= REG_OSD_COST_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS))
+                        && (paddr_i < OSD_GAP_END);
+  assign osd_bin = paddr_i[5:2];
+  assign osd_conf_word = stats_regfile_snapshot_i.osd_conf_hist[osd_bin];
+  assign osd_cost_word = stats_regfile_snapshot_i.osd_cost_hist[osd_bin];
+  assign addr_config = (paddr_i >= REG_CFG_GEOMETRY) && !addr_osd_conf && !addr_osd_cost;
   assign addr_table = (paddr_i >= REG_CFG_LLR_BASE);
   assign cmd_commit_write = pwrite_i && (paddr_i == REG_CMD) && pwdata_i[0] && pstrb_i[0];
   assign any_command = regfile_store_commit_o || regfile_ingest_flush_o
@@ -59,7 +75,8 @@ module imb_regfile_sva
     addr_mapped = 1'b1;
     addr_read_only = 1'b0;
     case (paddr_i)
-      REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_WINDOWS, REG_STAT_OVERRUNS:
+      REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_WINDOWS, REG_STAT_OVERRUNS,
+          REG_STAT_OSD_RUNS, REG_STAT_OSD_SOLVED, REG_STAT_OSD_ACCEPTS:
       addr_read_only = 1'b1;
       REG_CTRL, REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE: addr_read_only = 1'b0;
       default: begin
@@ -68,6 +85,8 @@ module imb_regfile_sva
           addr_read_only = 1'b1;
         end else if ((paddr_i[1:0] == 2'b00) && (paddr_i >= REG_HIST_BASE)
                      && (paddr_i < REG_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS))) begin
+          addr_read_only = 1'b1;
+        end else if (addr_osd_conf || addr_osd_cost) begin
           addr_read_only = 1'b1;
         end else begin
           addr_mapped = 1'b0;
@@ -154,6 +173,50 @@ module imb_regfile_sva
       stats_regfile_snapshot_i.overruns
   )) && !pslverr_o)
   else $error("overrun counter read differs from its snapshot");
+
+  // OSD statistics snapshots
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_OSD_RUNS)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.osd_runs
+  )) && !pslverr_o)
+  else $error("osd run counter read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_OSD_SOLVED)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.osd_solved
+  )) && !pslverr_o)
+  else $error("osd solved counter read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_OSD_ACCEPTS)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.osd_accepts
+  )) && !pslverr_o)
+  else $error("osd accept counter read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && addr_osd_conf
+    |-> (prdata_o == $past(
+      osd_conf_word
+  )) && !pslverr_o)
+  else $error("osd confidence histogram read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && addr_osd_cost
+    |-> (prdata_o == $past(
+      osd_cost_word
+  )) && !pslverr_o)
+  else $error("osd cost histogram read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && addr_osd_gap |-> pslverr_o && (prdata_o == '0))
+  else $error("access above the osd histograms without an error");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (addr_osd_conf || addr_osd_cost) |-> !regfile_store_cfg_req_o.valid)
+  else $error("osd histogram access forwarded to the code store");
 
   // reset levels
   assert property (@(posedge clk_i)
@@ -261,5 +324,9 @@ module imb_regfile_sva
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     regfile_stats_snapshot_o && regfile_stats_clear_o);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) complete && !pwrite_i && addr_osd_cost);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) complete && pwrite_i && addr_osd_conf);
 
 endmodule
