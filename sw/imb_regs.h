@@ -23,6 +23,17 @@
 #define IMB_REG_HIST(bin)           (IMB_REG_HIST_BASE + 4u * (unsigned)(bin))
 #define IMB_REG_STAT_WINDOWS        0x084u
 #define IMB_REG_STAT_OVERRUNS       0x088u
+#define IMB_REG_STAT_OSD_RUNS       0x08Cu
+#define IMB_REG_STAT_OSD_SOLVED     0x090u
+#define IMB_REG_STAT_OSD_ACCEPTS    0x094u
+
+/* OSD histograms, served with the statistics although they sit above 0x100 */
+#define IMB_REG_OSD_CONF_HIST_BASE  0x400u
+#define IMB_REG_OSD_CONF_HIST(bin)  (IMB_REG_OSD_CONF_HIST_BASE + 4u * (unsigned)(bin))
+#define IMB_REG_OSD_COST_HIST_BASE  0x440u
+#define IMB_REG_OSD_COST_HIST(bin)  (IMB_REG_OSD_COST_HIST_BASE + 4u * (unsigned)(bin))
+#define IMB_OSD_CONF_BIN_SHIFT      3u
+#define IMB_OSD_COST_BIN_SHIFT      4u
 
 /* shadow bank configuration */
 #define IMB_REG_CFG_GEOMETRY        0x100u
@@ -31,6 +42,8 @@
 #define IMB_REG_CFG_DEADLINE        0x10Cu
 #define IMB_REG_CFG_SLIDING         0x114u
 #define IMB_REG_CFG_COMMIT_MASK     0x118u
+#define IMB_REG_CFG_OSD             0x11Cu
+#define IMB_REG_CFG_OSD_LIMITS      0x120u
 #define IMB_REG_CFG_OUTCOME_MAP_BASE 0x140u
 #define IMB_REG_CFG_SLOT_BASE       0x200u
 #define IMB_REG_CFG_LLR_BASE        0x1000u
@@ -54,7 +67,7 @@
   (IMB_REG_CFG_SUPPORT_BASE + 128u * (unsigned)(col) + 8u * (unsigned)(logical) + 4u * (unsigned)(half))
 
 /* ID */
-#define IMB_ID_VALUE                0x494D4202u
+#define IMB_ID_VALUE                0x494D4203u
 
 /* CTRL */
 #define IMB_CTRL_ENABLE_SHIFT       0u
@@ -102,7 +115,7 @@
 #define IMB_IRQ_ENABLE_RESET        0x00000000u
 
 /* COMMIT_ERROR, one bit per failed rule */
-#define IMB_COMMIT_ERROR_MASK       0x000001FFu
+#define IMB_COMMIT_ERROR_MASK       0x000003FFu
 #define IMB_CERR_GEOMETRY           0x00000001u
 #define IMB_CERR_FRAMING            0x00000002u
 #define IMB_CERR_SLOT_COL           0x00000004u
@@ -112,6 +125,7 @@
 #define IMB_CERR_ITER_CAP           0x00000040u
 #define IMB_CERR_DECODE             0x00000080u
 #define IMB_CERR_SLIDING            0x00000100u
+#define IMB_CERR_OSD                0x00000200u
 #define IMB_COMMIT_ERROR_RESET      0x00000000u
 
 /* CFG_GEOMETRY */
@@ -162,6 +176,27 @@
 #define IMB_COMMIT_MASK_MASK        0x00FFFFFFu
 #define IMB_COMMIT_MASK_RESET       0x00000000u
 
+/* CFG_OSD, K from 1 to the build's K_MAX and order L up to 4 when enabled */
+#define IMB_OSD_ENABLE_SHIFT        0u
+#define IMB_OSD_ENABLE_MASK         0x00000001u
+#define IMB_OSD_ACCEPT_SHIFT        1u
+#define IMB_OSD_ACCEPT_MASK         0x00000002u
+#define IMB_OSD_K_SHIFT             8u
+#define IMB_OSD_K_MASK              0x00003F00u
+#define IMB_OSD_ORDER_SHIFT         16u
+#define IMB_OSD_ORDER_MASK          0x00070000u
+#define IMB_OSD_K_RESET             32u
+#define IMB_OSD_ORDER_RESET         4u
+#define IMB_OSD_ORDER_MAX           4u
+#define IMB_OSD_RESET               0x00042000u
+
+/* CFG_OSD_LIMITS */
+#define IMB_OSD_LIMITS_THRESHOLD_SHIFT  0u
+#define IMB_OSD_LIMITS_THRESHOLD_MASK   0x0000007Fu
+#define IMB_OSD_LIMITS_COST_LIMIT_SHIFT 16u
+#define IMB_OSD_LIMITS_COST_LIMIT_MASK  0x1FFF0000u
+#define IMB_OSD_LIMITS_RESET            0x1FFF0000u
+
 /* CFG_OUTCOME_MAP row i, bit j: correction bit j flips outcome bit i */
 #define IMB_OUTCOME_MAP_SHIFT       0u
 #define IMB_OUTCOME_MAP_MASK        0x0000FFFFu
@@ -193,6 +228,8 @@
 #define IMB_DECISION_CORRECTION_MASK  0x000001FFFE000000ull
 #define IMB_DECISION_CORRECTED_SHIFT  41u
 #define IMB_DECISION_CORRECTED_MASK   0x01FFFE0000000000ull
+#define IMB_DECISION_OSD_SHIFT        57u
+#define IMB_DECISION_OSD_MASK         0x0200000000000000ull
 #define IMB_DECISION_STATUS_DECODED     0u
 #define IMB_DECISION_STATUS_FRAME_ERROR 1u
 #define IMB_DECISION_STATUS_TIMEOUT     2u
