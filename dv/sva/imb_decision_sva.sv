@@ -217,7 +217,7 @@ module imb_decision_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_take |-> (push_osd_eligible == (token_decoded && core_decision_token_i.osd
                                           && token_checks_pass))
-                   && (push_osd_cost == core_decision_token_i.osd_cost));
+                   && (push_osd_cost == (token_decoded ? core_decision_token_i.osd_cost : '0)));
 
   // a converged token is judged by the threshold alone, whatever its osd bit
   a_accept_rule :
