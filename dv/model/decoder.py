@@ -1,6 +1,8 @@
 """Layered normalized min-sum core: issue schedule, bit-exact fixed point and a
 floating-point twin that runs the same schedule, vectorized over frames."""
 
+import functools
+import operator
 from dataclasses import dataclass
 
 import numpy as np
@@ -260,17 +262,153 @@ def confidence_pass(arith, p, supports):
     return confidence, correction
 
 
-def carry(code_rows, z, syndrome, posterior, first_row, columns):
+def carry(code_rows, z, syndrome, posterior, first_row, columns, flips=None):
     """Detector rows from first_row up with the hard decisions of the committed
-    block-columns XORed in, as the next window receives them."""
+    block-columns XORed in, as the next window receives them. flips (frames, nb, z)
+    corrects the hard decisions of frames solved by OSD."""
     lanes = np.arange(z)
     hard = np.asarray(posterior) < 0
+    if flips is not None:
+        hard = hard ^ flips
     rows = np.asarray(syndrome)[:, first_row:].astype(bool)
     for r in range(first_row, len(code_rows)):
         for col, shift in code_rows[r]:
             if columns[col]:
                 rows[:, r - first_row] ^= hard[:, col, (lanes + shift) % z]
     return rows.astype(np.uint8)
+
+
+# ordered-statistics post-processor
+
+
+def pack_bits(bits):
+    bits = np.asarray(bits, dtype=np.uint8).reshape(-1)
+    return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
+
+
+def check_columns(code_rows, nb, z):
+    """Checks of every column n = c Z + i as an integer, bit b Z + l for check (b, l)."""
+    columns = [0] * (nb * z)
+    for b, slots in enumerate(code_rows):
+        for col, shift in slots:
+            for i in range(z):
+                columns[col * z + i] |= 1 << (b * z + (i - shift) % z)
+    return columns
+
+
+def residual(code_rows, z, syndrome, hard):
+    """Detector bits XOR the hard decisions each check connects to, (mb, z)."""
+    lanes = np.arange(z)
+    out = np.asarray(syndrome, dtype=bool).copy()
+    for b, slots in enumerate(code_rows):
+        for col, shift in slots:
+            out[b] ^= hard[col, (lanes + shift) % z]
+    return out
+
+
+def sweep_pairs(order):
+    """Index pairs of the flipped solutions in sweep order, skipping those past the order."""
+    singles = [(a,) for a in range(order)]
+    pairs = [(a, b) for a in range(4) for b in range(a + 1, 4) if b < order]
+    return singles + pairs
+
+
+@dataclass
+class Osd:
+    solved: bool
+    cost: float
+    candidates: np.ndarray
+    keys: np.ndarray
+    pivots: list
+    dependencies: dict
+    x0: int
+    solution: int
+    winner: int
+    costs: list
+
+    def flipped(self):
+        """Column indices n of the candidates of the winning solution."""
+        return [int(self.candidates[j]) for j in range(len(self.candidates)) if (self.solution >> j) & 1]
+
+
+def osd(code_rows, nb, z, posterior, syndrome, k, order, columns=None):
+    """OSD of one frame from its final posteriors (nb, z) and detector bits (mb, z).
+    Integer posteriors give the bit-exact result, float posteriors the float twin."""
+    posterior = np.asarray(posterior)
+    keys = np.abs(posterior).reshape(-1)
+    hard = posterior < 0
+    active = nb * z
+    count = min(k, active)
+    candidates = np.lexsort((np.arange(active), keys))[:count]
+    columns = check_columns(code_rows, nb, z) if columns is None else columns
+    target = pack_bits(residual(code_rows, z, syndrome, hard))
+
+    # elimination in list order
+    basis, pivots, dependencies = [], [], {}
+    for j, n in enumerate(candidates):
+        column, combination = columns[n], 1 << j
+        for bit, vector, mix in basis:
+            if (column >> bit) & 1:
+                column ^= vector
+                combination ^= mix
+        if column:
+            basis.append(((column & -column).bit_length() - 1, column, combination))
+            pivots.append(j)
+        else:
+            dependencies[j] = combination
+    combination = 0
+    for bit, vector, mix in basis:
+        if (target >> bit) & 1:
+            target ^= vector
+            combination ^= mix
+    chosen = keys[candidates]
+    if target:
+        return Osd(False, 0, candidates, chosen, pivots, dependencies, 0, 0, -1, [])
+
+    # combination sweep
+    x0 = combination
+    flips = list(dependencies.values())[: min(order, len(dependencies))]
+    solutions = [x0] + [functools.reduce(operator.xor, [flips[a] for a in pick], x0) for pick in sweep_pairs(len(flips))]
+    costs = [sum(chosen[j] for j in range(count) if (int(x) >> j) & 1) for x in solutions]
+    winner = 0
+    for index, cost in enumerate(costs):
+        if cost < costs[winner]:
+            winner = index
+    return Osd(True, costs[winner], candidates, chosen, pivots, dependencies, x0, int(solutions[winner]), winner, costs)
+
+
+@dataclass
+class OsdBatch:
+    ran: np.ndarray
+    solved: np.ndarray
+    cost: np.ndarray
+    correction: np.ndarray
+    flips: np.ndarray
+
+
+def post_process(code_rows, nb, z, result, syndromes, supports, k, order):
+    """OSD on every unconverged frame of a decode() result. The correction returned is the
+    confidence pass's with the logical parity of each winner XORed in."""
+    frames = len(result.converged)
+    fixed = np.issubdtype(np.asarray(result.posterior).dtype, np.integer)
+    ran = ~np.asarray(result.converged, dtype=bool)
+    solved = np.zeros(frames, dtype=bool)
+    cost = np.zeros(frames, dtype=np.int64 if fixed else np.float64)
+    correction = np.array(result.correction, dtype=np.int64)
+    flips = np.zeros((frames, nb, z), dtype=bool)
+    supports = np.asarray(supports).reshape(len(supports), nb * z).astype(bool)
+    columns = check_columns(code_rows, nb, z)
+    for f in np.flatnonzero(ran):
+        out = osd(code_rows, nb, z, result.posterior[f], syndromes[f], k, order, columns)
+        if not out.solved:
+            continue
+        solved[f] = True
+        cost[f] = out.cost
+        flips[f].reshape(-1)[out.flipped()] = True
+        for l, support in enumerate(supports):
+            if np.count_nonzero(support[out.flipped()]) & 1:
+                correction[f] ^= 1 << l
+    return OsdBatch(ran, solved, cost, correction, flips)
 
 
 @dataclass
@@ -280,15 +418,19 @@ class AttemptResult:
     confidence: np.ndarray
     correction: np.ndarray
     windows: list
+    osd: np.ndarray = None
+    osd_cost: np.ndarray = None
+    window_osd: list = None
 
 
 def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr, commit_rounds, commit_mask,
-                   depth=PIPE_DEPTH, fixed=True):
+                   depth=PIPE_DEPTH, fixed=True, osd=None):
     """Sliding-window decoding of attempts sharing one configuration.
 
     detectors: (frames, rows, z) bits of whole attempts, rows = MB + k C BPR.
     Middle windows count only the block-columns of commit_mask in their
-    confidence pass and hand the rest of their syndrome on as the carry."""
+    confidence pass and hand the rest of their syndrome on as the carry.
+    osd = (K, L) runs the post-processor on every unconverged window."""
     mb = len(code_rows)
     step = commit_rounds * bpr
     detectors = np.asarray(detectors, dtype=np.uint8)
@@ -300,22 +442,39 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
 
     arith = Arithmetic(fixed, norm)
     converged = np.ones(frames, dtype=bool)
+    settled = np.ones(frames, dtype=bool)
+    solved_any = np.zeros(frames, dtype=bool)
+    osd_cost = np.zeros(frames, dtype=np.int64 if fixed else np.float64)
     iterations = np.zeros(frames, dtype=np.int32)
     confidence = np.full(frames, arith.full_scale(), dtype=np.int64 if fixed else np.float64)
     correction = np.zeros(frames, dtype=np.int64)
-    windows = []
+    windows, window_osd = [], []
     syndrome = detectors[:, :mb]
     count = (total - mb) // step + 1
     for j in range(count):
         final = j == count - 1
-        result = decode(code_rows, nb, z, priors, syndrome, supports if final else committed, norm, cap, depth, fixed)
+        window_supports = supports if final else committed
+        result = decode(code_rows, nb, z, priors, syndrome, window_supports, norm, cap, depth, fixed)
         windows.append(result)
+        flips = None
+        window_correction = result.correction
+        if osd is not None:
+            batch = post_process(code_rows, nb, z, result, syndrome, window_supports, *osd)
+            window_osd.append(batch)
+            flips = batch.flips
+            window_correction = batch.correction
+            settled &= result.converged | batch.solved
+            solved_any |= batch.solved
+            osd_cost = np.maximum(osd_cost, np.where(batch.solved, batch.cost, 0))
+        else:
+            settled &= result.converged
         converged &= result.converged
         iterations = np.maximum(iterations, result.iterations)
         confidence = np.minimum(confidence, result.confidence)
-        correction ^= result.correction
+        correction ^= window_correction
         if not final:
             start = mb + j * step
-            retained = carry(code_rows, z, syndrome, result.posterior, step, columns)
+            retained = carry(code_rows, z, syndrome, result.posterior, step, columns, flips)
             syndrome = np.concatenate([retained, detectors[:, start : start + step]], axis=1)
-    return AttemptResult(converged, iterations, confidence, correction, windows)
+    osd_bit = settled & solved_any
+    return AttemptResult(converged, iterations, confidence, correction, windows, osd_bit, osd_cost, window_osd)

@@ -8,7 +8,7 @@ import numpy as np
 
 import decoder
 
-ID_VALUE = 0x494D4202
+ID_VALUE = 0x494D4203
 OUTCOME_W = 16
 LOGICALS = 16
 HIST_BINS = 16
@@ -25,12 +25,19 @@ REG_STAT_BASE = 0x020
 REG_HIST_BASE = 0x040
 REG_STAT_WINDOWS = 0x084
 REG_STAT_OVERRUNS = 0x088
+REG_STAT_OSD_RUNS = 0x08C
+REG_STAT_OSD_SOLVED = 0x090
+REG_STAT_OSD_ACCEPTS = 0x094
+REG_OSD_CONF_HIST_BASE = 0x400
+REG_OSD_COST_HIST_BASE = 0x440
 REG_GEOMETRY = 0x100
 REG_DECODE = 0x104
 REG_THRESHOLD = 0x108
 REG_DEADLINE = 0x10C
 REG_SLIDING = 0x114
 REG_COMMIT_MASK = 0x118
+REG_OSD = 0x11C
+REG_OSD_LIMITS = 0x120
 REG_OUTCOME_MAP = 0x140
 REG_SLOT_BASE = 0x200
 REG_LLR_BASE = 0x1000
@@ -58,12 +65,18 @@ CERR_COL_WEIGHT = 5
 CERR_ITER_CAP = 6
 CERR_DECODE = 7
 CERR_SLIDING = 8
+CERR_OSD = 9
 
 STATUS_DECODED = 0
 STATUS_FRAME_ERROR = 1
 STATUS_TIMEOUT = 2
 
 STAT_NAMES = ("decisions", "accepts", "converged", "frame_errors", "timeouts", "tag_gaps")
+OSD_STAT_NAMES = ("osd_runs", "osd_solved", "osd_accepts")
+OSD_ORDER_MAX = 4
+OSD_COST_MAX = (1 << 13) - 1
+OSD_RESET = 0x0004_2000
+OSD_LIMITS_RESET = 0x1FFF_0000
 
 
 @dataclass(frozen=True)
@@ -72,6 +85,7 @@ class Build:
     mb_max: int
     nb_max: int
     slots: int
+    k_max: int
 
     @property
     def geometry_mask(self):
@@ -89,8 +103,8 @@ class Build:
         return (1 << (self.z_max - 1).bit_length()) - 1
 
 
-FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12)
-SMALL = Build(z_max=4, mb_max=3, nb_max=6, slots=4)
+FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12, k_max=48)
+SMALL = Build(z_max=4, mb_max=3, nb_max=6, slots=4, k_max=6)
 
 
 @dataclass
@@ -110,6 +124,12 @@ class Bank:
     sliding: int = 0
     commit_rounds: int = 0
     commit_mask: int = 0
+    osd_enable: int = 0
+    osd_accept: int = 0
+    osd_k: int = 32
+    osd_order: int = 4
+    osd_threshold: int = 0
+    osd_cost_limit: int = OSD_COST_MAX
     outcome_map: list = field(default_factory=lambda: [1 << i for i in range(OUTCOME_W)])
     slots: np.ndarray = None
     llr: np.ndarray = None
@@ -140,6 +160,9 @@ class Bank:
 
     def supports(self):
         return self.support[: self.nb, : self.logicals, : self.z].transpose(1, 0, 2)
+
+    def osd_settings(self):
+        return (self.osd_k, self.osd_order) if self.osd_enable else None
 
     def commit_columns(self):
         return np.array([(self.commit_mask >> col) & 1 for col in range(self.nb)], dtype=bool)
@@ -173,6 +196,8 @@ class Bank:
             error |= 1 << CERR_DECODE
         if self.sliding and not self.sliding_legal():
             error |= 1 << CERR_SLIDING
+        if self.osd_enable and not (1 <= self.osd_k <= b.k_max and self.osd_order <= OSD_ORDER_MAX):
+            error |= 1 << CERR_OSD
         return error
 
     def sliding_legal(self):
@@ -203,19 +228,30 @@ class Job:
     iterations: int = 0
     confidence: int = decoder.CONF_FULL
     correction: int = 0
+    settled: bool = True
+    solved: bool = False
+    osd_cost: int = 0
 
     def __post_init__(self):
         if self.syndrome is None:
             self.syndrome = np.zeros((self.bank.mb, self.bank.z), dtype=np.uint8)
 
-    def fold(self, converged, iterations, confidence, correction):
+    def fold(self, converged, iterations, confidence, correction, solved=False, cost=0):
         self.converged = self.converged and converged
+        self.settled = self.settled and (converged or solved)
+        self.solved = self.solved or solved
+        if solved:
+            self.osd_cost = max(self.osd_cost, cost)
         self.iterations = max(self.iterations, iterations)
         self.confidence = min(self.confidence, confidence)
         self.correction ^= correction
 
+    @property
+    def osd(self):
+        return self.settled and self.solved
 
-def decision_word(tag, accept, converged, status, iterations, confidence, correction, corrected):
+
+def decision_word(tag, accept, converged, status, iterations, confidence, correction, corrected, osd=0):
     word = tag & 0xFF
     word |= (accept & 1) << 8
     word |= (converged & 1) << 9
@@ -224,6 +260,7 @@ def decision_word(tag, accept, converged, status, iterations, confidence, correc
     word |= (confidence & 0x7F) << 18
     word |= (correction & 0xFFFF) << 25
     word |= (corrected & 0xFFFF) << 41
+    word |= (osd & 1) << 57
     return word
 
 
@@ -250,37 +287,64 @@ def detector_bits(job):
     return detectors
 
 
+@dataclass
+class Window:
+    converged: bool
+    iterations: int
+    confidence: int
+    correction: int
+    osd_ran: bool = False
+    solved: bool = False
+    cost: int = 0
+    carry: np.ndarray = None
+
+    def fields(self):
+        return self.converged, self.iterations, self.confidence, self.correction, self.solved, self.cost
+
+
 def decode_window(bank, syndrome, final, depth=decoder.PIPE_DEPTH):
     """One window of an attempt; a middle window's confidence pass sees the committed
-    block-columns only. Returns the window's fields and its carry (None when final)."""
+    block-columns only, and its carry is set when it is not final."""
     supports = bank.supports()
     columns = bank.commit_columns()
     if not final:
         supports = supports * columns[None, :, None].astype(supports.dtype)
-    result = decoder.decode(
-        bank.code_rows(), bank.nb, bank.z, bank.priors(), syndrome[None], supports, bank.norm, bank.iter_cap, depth=depth
-    )
-    fields = (
-        bool(result.converged[0]),
-        int(result.iterations[0]),
-        int(result.confidence[0]),
-        int(result.correction[0]),
-    )
-    if final:
-        return fields, None
-    first = bank.commit_rounds * bank.bpr
-    return fields, decoder.carry(bank.code_rows(), bank.z, syndrome[None], result.posterior, first, columns)[0]
+    rows = bank.code_rows()
+    result = decoder.decode(rows, bank.nb, bank.z, bank.priors(), syndrome[None], supports, bank.norm, bank.iter_cap,
+                            depth=depth)
+    window = Window(bool(result.converged[0]), int(result.iterations[0]), int(result.confidence[0]),
+                    int(result.correction[0]))
+    flips = None
+    if bank.osd_enable:
+        batch = decoder.post_process(rows, bank.nb, bank.z, result, syndrome[None], supports, bank.osd_k,
+                                     bank.osd_order)
+        window.osd_ran = bool(batch.ran[0])
+        window.solved = bool(batch.solved[0])
+        window.cost = int(batch.cost[0])
+        window.correction = int(batch.correction[0])
+        flips = batch.flips
+    if not final:
+        first = bank.commit_rounds * bank.bpr
+        window.carry = decoder.carry(rows, bank.z, syndrome[None], result.posterior, first, columns, flips)[0]
+    return window
 
 
-def decision(bank, tag, outcome, converged, iterations, confidence, correction):
+def decision(bank, tag, outcome, converged, iterations, confidence, correction, osd=False, cost=0):
+    """Decision word of a decoded attempt, and whether it counts in the histogram and in
+    the OSD histograms."""
     corrected = 0
     for i in range(OUTCOME_W):
         bit = ((outcome >> i) & 1) ^ parity16(bank.outcome_map[i] & correction)
         corrected |= bit << i
-    accept = converged and (corrected & bank.check_mask) == 0 and confidence >= bank.threshold
-    word = decision_word(tag, int(accept), int(converged), STATUS_DECODED, iterations, confidence, correction, corrected)
-    eligible = converged and (corrected & bank.check_mask) == 0
-    return word, eligible, confidence
+    clean = (corrected & bank.check_mask) == 0
+    if converged:
+        accept = clean and confidence >= bank.threshold
+    else:
+        accept = (osd and bank.osd_accept and clean and confidence >= bank.osd_threshold
+                  and cost <= bank.osd_cost_limit)
+    word = decision_word(tag, int(accept), int(converged), STATUS_DECODED, iterations, confidence, correction, corrected,
+                         int(osd))
+    return word, converged and clean, osd and clean
 
 
 IDLE, OPEN, DISCARD = "IDLE", "OPEN", "DISCARD"
@@ -309,6 +373,12 @@ class Block:
         self.snap_windows = 0
         self.live_overruns = 0
         self.snap_overruns = 0
+        self.live_osd = dict.fromkeys(OSD_STAT_NAMES, 0)
+        self.snap_osd = dict.fromkeys(OSD_STAT_NAMES, 0)
+        self.live_osd_conf = [0] * HIST_BINS
+        self.snap_osd_conf = [0] * HIST_BINS
+        self.live_osd_cost = [0] * HIST_BINS
+        self.snap_osd_cost = [0] * HIST_BINS
         self.state = IDLE
         self.job = None
         self.last_tag = None
@@ -343,6 +413,14 @@ class Block:
             bank.commit_rounds = (data >> 4) & b.geometry_mask["mb"]
         elif addr == REG_COMMIT_MASK:
             bank.commit_mask = data & ((1 << b.nb_max) - 1)
+        elif addr == REG_OSD:
+            bank.osd_enable = data & 1
+            bank.osd_accept = (data >> 1) & 1
+            bank.osd_k = (data >> 8) & 0x3F
+            bank.osd_order = (data >> 16) & 7
+        elif addr == REG_OSD_LIMITS:
+            bank.osd_threshold = data & 0x7F
+            bank.osd_cost_limit = (data >> 16) & OSD_COST_MAX
         elif REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
             bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4] = data & 0xFFFF
         elif REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
@@ -376,6 +454,10 @@ class Block:
             return bank.sliding | bank.commit_rounds << 4
         if addr == REG_COMMIT_MASK:
             return bank.commit_mask
+        if addr == REG_OSD:
+            return bank.osd_enable | bank.osd_accept << 1 | bank.osd_k << 8 | bank.osd_order << 16
+        if addr == REG_OSD_LIMITS:
+            return bank.osd_threshold | bank.osd_cost_limit << 16
         if REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
             return bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4]
         if REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
@@ -415,11 +497,17 @@ class Block:
                 self.snap_hist = list(self.live_hist)
                 self.snap_windows = self.live_windows
                 self.snap_overruns = self.live_overruns
+                self.snap_osd = dict(self.live_osd)
+                self.snap_osd_conf = list(self.live_osd_conf)
+                self.snap_osd_cost = list(self.live_osd_cost)
             if data & CMD_CLEAR:
                 self.live = dict.fromkeys(STAT_NAMES, 0)
                 self.live_hist = [0] * HIST_BINS
                 self.live_windows = 0
                 self.live_overruns = 0
+                self.live_osd = dict.fromkeys(OSD_STAT_NAMES, 0)
+                self.live_osd_conf = [0] * HIST_BINS
+                self.live_osd_cost = [0] * HIST_BINS
             if data & CMD_FLUSH:
                 self.flush()
             if data & CMD_COMMIT:
@@ -466,6 +554,12 @@ class Block:
             return self.snap_windows, 0
         if addr == REG_STAT_OVERRUNS:
             return self.snap_overruns, 0
+        if REG_STAT_OSD_RUNS <= addr < REG_STAT_OSD_RUNS + 4 * len(OSD_STAT_NAMES):
+            return self.snap_osd[OSD_STAT_NAMES[(addr - REG_STAT_OSD_RUNS) // 4]], 0
+        if REG_OSD_CONF_HIST_BASE <= addr < REG_OSD_CONF_HIST_BASE + 4 * HIST_BINS:
+            return self.snap_osd_conf[(addr - REG_OSD_CONF_HIST_BASE) // 4], 0
+        if REG_OSD_COST_HIST_BASE <= addr < REG_OSD_COST_HIST_BASE + 4 * HIST_BINS:
+            return self.snap_osd_cost[(addr - REG_OSD_COST_HIST_BASE) // 4], 0
         value = self.read_config(addr)
         if value is None:
             return 0, 1
@@ -568,17 +662,25 @@ class Block:
     def middle(self):
         job = self.job
         bank = job.bank
-        fields, retained = decode_window(bank, job.syndrome, final=False, depth=self.depth)
-        job.fold(*fields)
-        self.count_window()
+        window = decode_window(bank, job.syndrome, final=False, depth=self.depth)
+        job.fold(*window.fields())
+        self.count_window(window)
         restart = bank.mb - bank.commit_rounds * bank.bpr
         job.syndrome = np.zeros_like(job.syndrome)
-        job.syndrome[:restart] = retained
+        job.syndrome[:restart] = window.carry
         job.row = restart
         job.window += 1
 
-    def count_window(self):
+    def count_window(self, window):
         self.live_windows = min(COUNTER_MAX, self.live_windows + 1)
+        if window.osd_ran:
+            self.bump(self.live_osd, "osd_runs")
+        if window.solved:
+            self.bump(self.live_osd, "osd_solved")
+
+    @staticmethod
+    def bump(counters, key):
+        counters[key] = min(COUNTER_MAX, counters[key] + 1)
 
     def close(self, frame_error, outcome):
         job, self.job = self.job, None
@@ -588,19 +690,18 @@ class Block:
             self.emit(word, False, 0)
         else:
             job.outcome = outcome
-            fields, _ = decode_window(job.bank, job.syndrome, final=True, depth=self.depth)
-            job.fold(*fields)
-            self.count_window()
-            word, eligible, confidence = decision(
-                job.bank, job.tag, outcome, job.converged, job.iterations, job.confidence, job.correction
-            )
-            self.emit(word, eligible, confidence)
+            window = decode_window(job.bank, job.syndrome, final=True, depth=self.depth)
+            job.fold(*window.fields())
+            self.count_window(window)
+            word, eligible, osd_eligible = decision(job.bank, job.tag, outcome, job.converged, job.iterations,
+                                                    job.confidence, job.correction, job.osd, job.osd_cost)
+            self.emit(word, eligible, job.confidence, osd_eligible, job.osd_cost)
         if self.busy:
             self.finish_commit()
             if not self.busy:
                 self.settled = False
 
-    def emit(self, word, eligible, confidence):
+    def emit(self, word, eligible, confidence, osd_eligible=False, cost=0):
         self.decisions.append(word)
         status = (word >> 10) & 3
 
@@ -615,6 +716,11 @@ class Block:
         count("timeouts", status == STATUS_TIMEOUT)
         if status == STATUS_DECODED and eligible:
             self.live_hist[confidence >> 3] = min(COUNTER_MAX, self.live_hist[confidence >> 3] + 1)
+        if (word >> 8) & 1 and not (word >> 9) & 1:
+            self.bump(self.live_osd, "osd_accepts")
+        if status == STATUS_DECODED and osd_eligible:
+            self.bump(self.live_osd_conf, confidence >> 3)
+            self.bump(self.live_osd_cost, min(cost >> 4, HIST_BINS - 1))
 
 
 def raw_beats(detectors, bpr):
