@@ -12,6 +12,7 @@ import model as m
 BIG_DEADLINE = 0xFFF
 SETTLE_CYCLES = 4000
 FLUSH_PAUSE = 1000
+OSD_DEFAULTS = {"enable": 0, "accept": 0, "k": 32, "order": 4, "threshold": 0, "cost_limit": m.OSD_COST_MAX}
 
 
 class Session:
@@ -91,13 +92,25 @@ class Session:
         self.read(m.REG_STAT_WINDOWS)
         self.read(m.REG_STAT_OVERRUNS, 0xFFFFFFFF if paced else 0)
 
+    def snapshot_osd(self):
+        """Every counter and histogram, the OSD ones included."""
+        self.snapshot()
+        self.read_osd_statistics()
+
+    def read_osd_statistics(self):
+        for index in range(len(m.OSD_STAT_NAMES)):
+            self.read(m.REG_STAT_OSD_RUNS + 4 * index)
+        for base in (m.REG_OSD_CONF_HIST_BASE, m.REG_OSD_COST_HIST_BASE):
+            for index in range(m.HIST_BINS):
+                self.read(base + 4 * index)
+
     def read_irq(self, paced=False):
         self.read(m.REG_IRQ_STATUS, m.IRQ_BITS if paced else m.IRQ_BITS & ~(1 << m.IRQ_OVERRUN))
 
     # configuration
 
     def program(self, code, priors, norm=12, cap=32, logicals=None, threshold=16, mask=0,
-                deadline=BIG_DEADLINE, outcome_map=None, commit=True, sliding=(0, 0, 0)):
+                deadline=BIG_DEADLINE, outcome_map=None, commit=True, sliding=(0, 0, 0), osd=None):
         logicals = len(code.logicals) if logicals is None else logicals
         geometry = code.mb | code.nb << 4 | code.z << 9 | code.rounds << 16 | code.bpr << 20
         self.write(m.REG_GEOMETRY, geometry)
@@ -105,6 +118,7 @@ class Session:
         self.write(m.REG_THRESHOLD, threshold | mask << 16)
         self.write(m.REG_DEADLINE, deadline)
         self.program_sliding(*sliding)
+        self.program_osd(osd)
         rows = outcome_map or [1 << i for i in range(m.OUTCOME_W)]
         for i, row in enumerate(rows):
             if self.block.shadow.outcome_map[i] != row:
@@ -130,6 +144,16 @@ class Session:
             self.write(m.REG_SLIDING, word)
         if self.block.read_config(m.REG_COMMIT_MASK) != commit_mask:
             self.write(m.REG_COMMIT_MASK, commit_mask)
+
+    def program_osd(self, osd):
+        """osd is None for the reset values, or a dict of enable, accept, k, order, threshold and cost_limit."""
+        osd = dict(OSD_DEFAULTS, **(osd or {}))
+        word = osd["enable"] | osd["accept"] << 1 | osd["k"] << 8 | osd["order"] << 16
+        limits = osd["threshold"] | osd["cost_limit"] << 16
+        if self.block.read_config(m.REG_OSD) != word:
+            self.write(m.REG_OSD, word)
+        if self.block.read_config(m.REG_OSD_LIMITS) != limits:
+            self.write(m.REG_OSD_LIMITS, limits)
 
     def program_slots(self, rows):
         for r, slots in enumerate(rows):
@@ -578,7 +602,7 @@ def test_regs(rng):
         assert s.write(addr, 0xFFFFFFFF) == 1
     s.read(m.REG_ID)
     s.read(m.REG_COMMIT_ERROR)
-    unmapped = [0x01C, 0x038, 0x03C, 0x080, 0x0FC, 0x110, 0x13C, 0x180, 0x1FC, 0x400, 0xFFC,
+    unmapped = [0x01C, 0x038, 0x03C, 0x080, 0x0FC, 0x110, 0x13C, 0x180, 0x1FC, 0x480, 0xFFC,
                 m.REG_LLR_BASE + 64 * b.build.nb_max, 0x1FFC, m.REG_SUPPORT_BASE + 128 * b.build.nb_max, 0x3FFC]
     for addr in unmapped:
         s.read(addr)
@@ -1239,6 +1263,379 @@ def test_sliding_timing(rng):
     return s
 
 
+# ordered-statistics post-processor
+
+
+def osd_settings(**options):
+    return {**OSD_DEFAULTS, "enable": 1, "accept": 1, **options}
+
+
+def osd_search(code, priors, rng, p, frames, k=32, order=4, norm=12, cap=32, logicals=None):
+    """Random frames decoded once with OSD; returns the detectors, the decoder result, the OSD
+    batch and the per-frame OSD details of every frame that ran."""
+    supports = code.logicals if logicals is None else code.logicals[:logicals]
+    detectors, _ = error_syndromes(code, p, frames, rng)
+    result = m.decoder.decode(code.rows, code.nb, code.z, priors, detectors, supports, norm, cap)
+    batch = m.decoder.post_process(code.rows, code.nb, code.z, result, detectors, supports, k, order)
+    details = {int(f): m.decoder.osd(code.rows, code.nb, code.z, result.posterior[f], detectors[f], k, order)
+               for f in np.flatnonzero(batch.ran)}
+    return detectors, result, batch, details
+
+
+def pick(indices, count):
+    indices = list(indices)
+    assert len(indices) >= count, f"found {len(indices)} frames of {count}"
+    return indices[:count]
+
+
+def osd_jobs(s, code, detectors, indices, corrections=None, dirty=()):
+    """With corrections, each outcome word is the frame's correction, so the identity outcome map leaves
+    every corrected bit zero, except for the frames in dirty, which get one bit more."""
+    for index in indices:
+        outcome = 0 if corrections is None else int(corrections[index]) & 0xFFFF
+        if index in dirty:
+            outcome ^= 1
+        s.job(code, detectors[index], outcome)
+
+
+def test_osd_solved(rng):
+    s = start("osd_solved")
+    first = True
+    for code, p, cap in ((codes.gross_code(), 0.05, 8), (codes.hgp_code(), 0.03, 8)):
+        priors = prior_table(code, 0.03, 0.015)
+        detectors, result, batch, _ = osd_search(code, priors, rng, p, 300, cap=cap)
+        solved = pick(np.flatnonzero(batch.solved), 6)
+        failed = list(np.flatnonzero(batch.ran & ~batch.solved))[:2]
+        converged = pick(np.flatnonzero(result.converged), 2)
+        s.note(f"{code.name}: cap {cap}, K 32, L 4, solved, failed and converged frames, one solved with a masked bit")
+        s.program(code, priors, cap=cap, threshold=8, mask=0x0FFF, osd=osd_settings(threshold=2))
+        if first:
+            s.enable()
+            first = False
+        osd_jobs(s, code, detectors, solved + failed + converged, batch.correction, dirty=solved[-1:])
+        s.snapshot_osd()
+    return s
+
+
+def test_osd_fail(rng):
+    s = start("osd_fail", m.SMALL)
+    code = codes.small_codes()[2]
+    code.check_limits(mb_max=3, nb_max=6, z_max=4, slots=4)
+    priors = rng.integers(2, 12, size=(code.nb, code.z))
+    first = True
+    for k in (2, 6):
+        detectors, result, batch, _ = osd_search(code, priors, rng, 0.15, 400, k=k, cap=2)
+        failed = pick(np.flatnonzero(batch.ran & ~batch.solved), 6)
+        solved = pick(np.flatnonzero(batch.solved), 2)
+        s.note(f"K {k}: residuals outside the span of the candidates keep the decision of belief propagation")
+        s.program(code, priors, cap=2, threshold=0, osd=osd_settings(k=k))
+        if first:
+            s.enable()
+            first = False
+        osd_jobs(s, code, detectors, failed + solved, batch.correction)
+        s.snapshot_osd()
+    return s
+
+
+def test_osd_dependent(rng):
+    s = start("osd_dependent")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, details = osd_search(code, priors, rng, 0.05, 400, k=48, cap=6)
+    flipped = [f for f, d in details.items() if d.solved and d.winner > 0]
+    pairs = [f for f in flipped if details[f].winner > min(4, len(details[f].dependencies))]
+    s.note("K 48, L 4: dependent candidates, the sweep picks a flipped solution")
+    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(k=48))
+    s.enable()
+    osd_jobs(s, code, detectors, pick(flipped, 6) + pairs[:2])
+    s.snapshot_osd()
+    return s
+
+
+def test_osd_ties(rng):
+    s = start("osd_ties")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    first = True
+    for k in (8, 20):
+        detectors, result, batch, details = osd_search(code, priors, rng, 0.05, 300, k=k, order=2, cap=4)
+
+        def tied(f):
+            keys = np.sort(np.abs(result.posterior[f]).reshape(-1), kind="stable")
+            return keys[k - 1] == keys[k]
+
+        frames = [f for f, d in details.items() if tied(f)]
+        solved = [f for f in frames if details[f].solved]
+        s.note(f"K {k}: the key at list position K - 1 is also held by columns past the list")
+        s.program(code, priors, cap=4, threshold=0, osd=osd_settings(k=k, order=2))
+        if first:
+            s.enable()
+            first = False
+        osd_jobs(s, code, detectors, pick(solved, 4) + [f for f in frames if f not in solved][:2])
+        s.snapshot_osd()
+    return s
+
+
+def test_osd_k(rng):
+    s = start("osd_k")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    first = True
+    for k in (1, m.FULL.k_max):
+        detectors, result, batch, _ = osd_search(code, priors, rng, 0.04, 300, k=k, cap=4)
+        s.note(f"K {k}")
+        s.program(code, priors, cap=4, threshold=0, osd=osd_settings(k=k))
+        if first:
+            s.enable()
+            first = False
+        osd_jobs(s, code, detectors, pick(np.flatnonzero(batch.solved), 3) +
+                 list(np.flatnonzero(batch.ran & ~batch.solved))[:2])
+
+    s.note(f"K {m.FULL.k_max} above the 40 active columns of MB 2, NB 5, Z 8")
+    tiny = codes.random_code("tiny", 2, 5, 8, 4, seed=71, logicals=4)
+    tiny_priors = rng.integers(3, 10, size=(tiny.nb, tiny.z))
+    detectors, result, batch, _ = osd_search(tiny, tiny_priors, rng, 0.08, 300, k=m.FULL.k_max, cap=2)
+    s.program(tiny, tiny_priors, cap=2, threshold=0, osd=osd_settings(k=m.FULL.k_max))
+    osd_jobs(s, tiny, detectors, pick(np.flatnonzero(batch.solved), 4) +
+             list(np.flatnonzero(batch.ran & ~batch.solved))[:2])
+    s.snapshot_osd()
+    return s
+
+
+def test_osd_order(rng):
+    s = start("osd_order")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, details = osd_search(code, priors, rng, 0.05, 400, k=40, order=4, cap=6)
+    flipped = pick([f for f, d in details.items() if d.solved and d.winner > 0], 3)
+    few = pick([f for f, d in details.items() if d.solved and 0 < len(d.dependencies) < 4], 2)
+    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(k=40, order=0))
+    s.enable()
+    for order in (0, 4):
+        s.note(f"K 40, L {order}: frames whose sweep picks a flip at L 4, and frames with fewer than 4 non-pivots")
+        s.program_osd(osd_settings(k=40, order=order))
+        if order:
+            s.commit()
+        osd_jobs(s, code, detectors, flipped + few)
+    s.snapshot_osd()
+    return s
+
+
+def test_osd_accept(rng):
+    s = start("osd_accept")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 300, cap=6)
+    chosen = pick([f for f in np.flatnonzero(batch.solved) if batch.cost[f] > 0 and 0 < result.confidence[f] < 127], 2)
+    first = True
+    for index in chosen:
+        confidence, cost = int(result.confidence[index]), int(batch.cost[index])
+        cases = [
+            ("OSD accept clear", dict(accept=0)),
+            ("threshold at the confidence", dict(threshold=confidence)),
+            ("threshold past the confidence", dict(threshold=confidence + 1)),
+            ("cost limit at the cost", dict(cost_limit=cost)),
+            ("cost limit past the cost", dict(cost_limit=cost - 1)),
+        ]
+        for label, options in cases:
+            s.note(f"confidence {confidence}, cost {cost}: {label}")
+            if first:
+                s.program(code, priors, cap=6, threshold=127, osd=osd_settings(**options))
+                s.enable()
+                first = False
+            else:
+                s.program_osd(osd_settings(**options))
+                s.commit()
+            s.job(code, detectors[index])
+
+    s.note("a masked outcome bit rejects a solved frame")
+    index = chosen[0]
+    s.write(m.REG_THRESHOLD, 0 | 0x0001 << 16)
+    s.program_osd(osd_settings())
+    s.commit()
+    s.job(code, detectors[index], 1 ^ (int(batch.correction[index]) & 1))
+    s.job(code, detectors[index], int(batch.correction[index]) & 1)
+    s.snapshot_osd()
+    return s
+
+
+def test_osd_sliding(rng):
+    s, code, priors = sliding_small_session("osd_sliding", rng)
+    first = True
+    for commit_rounds in (1, 2):
+        mask = codes.commit_mask(code, commit_rounds)
+        step = commit_rounds * code.bpr
+        k = 2
+        frames = 3000
+        detectors = (rng.random((frames, code.mb + k * step, code.z)) < 0.2).astype(np.uint8)
+        # the rounds after window 0 are zero in half the attempts, so a patched carry of zero leaves nothing
+        detectors[: frames // 2, code.mb :] = 0
+        result = decode_attempts(code, priors, detectors, commit_rounds, mask, cap=2)
+        osd_result = m.decoder.decode_attempt(code.rows, code.nb, code.z, priors, detectors, code.logicals, 12, 2,
+                                              code.bpr, commit_rounds, mask, osd=(m.SMALL.k_max, 4))
+        windows, batches = osd_result.windows, osd_result.window_osd
+        middle_solved = batches[0].solved
+        picks = [
+            ("middle window solved", middle_solved & ~batches[-1].ran),
+            ("middle window solved, next window at iteration zero",
+             middle_solved & windows[1].converged & (windows[1].iterations == 0)),
+            ("final window solved", batches[-1].solved & ~batches[0].ran),
+            ("every window solved or converged, two solved", osd_result.osd & batches[0].solved & batches[-1].solved),
+            ("middle window failed", batches[0].ran & ~batches[0].solved),
+        ]
+        s.note(f"C {commit_rounds}, cap 2, K {m.SMALL.k_max}, L 4")
+        s.program(code, priors, cap=2, threshold=0, sliding=(1, commit_rounds, mask), osd=osd_settings(k=m.SMALL.k_max))
+        if first:
+            s.enable()
+            first = False
+        for label, hits in picks:
+            found = np.flatnonzero(hits)
+            if label.startswith("every") and len(found) == 0:
+                continue
+            assert len(found) >= 2, f"C {commit_rounds}: no attempt with {label}"
+            s.note(label)
+            for index in found[:2]:
+                s.job(code, detectors[index], int(rng.integers(1 << 16)))
+        assert (result.converged == osd_result.converged).all()
+        s.snapshot_windows()
+        s.snapshot_osd()
+    return s
+
+
+def test_osd_hist(rng):
+    s = start("osd_hist")
+    code = codes.gross_code()
+    first = True
+    kept = []
+    # large priors give large costs, and with no logicals loaded every confidence is 127
+    for prior_max, cap, logicals in ((14, 4, None), (60, 2, 0)):
+        priors = prior_table(code, 0.03, 0.015, prior_max=prior_max)
+        detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 600, k=48, cap=cap, logicals=logicals)
+        by_cost, by_confidence = {}, {}
+        for f in np.flatnonzero(batch.solved):
+            by_cost.setdefault(min(int(batch.cost[f]) >> 4, 15), f)
+            by_confidence.setdefault(int(result.confidence[f]) >> 3, f)
+        bins = sorted(by_cost)
+        spread = [by_cost[b] for b in bins[:: max(1, len(bins) // 8)] + bins[-1:]]
+        chosen = list(dict.fromkeys(spread + [by_confidence[b] for b in sorted(by_confidence)]))
+        s.note(f"largest prior {prior_max}, cap {cap}: cost bins {sorted(by_cost)}, confidence bins {sorted(by_confidence)}")
+        s.program(code, priors, cap=cap, logicals=logicals, threshold=0, mask=0x0003,
+                  osd=osd_settings(k=48, threshold=4, cost_limit=300))
+        if first:
+            s.enable()
+            first = False
+        osd_jobs(s, code, detectors, chosen, batch.correction, dirty=chosen[::5])
+        kept.append((detectors, chosen[:2], batch.correction))
+    s.snapshot_osd()
+
+    s.note("clear, then a snapshot of the cleared counters and one of new decisions")
+    s.write(m.REG_CMD, m.CMD_CLEAR)
+    s.snapshot_osd()
+    detectors, chosen, corrections = kept[-1]
+    osd_jobs(s, code, detectors, chosen, corrections)
+    s.snapshot_osd()
+    return s
+
+
+def test_osd_disabled(rng):
+    s = start("osd_disabled")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 300, cap=6)
+    frames = pick(np.flatnonzero(batch.solved), 4) + pick(np.flatnonzero(result.converged), 2)
+    settings = [
+        ("reset values", None),
+        ("enable clear, the other fields set", dict(OSD_DEFAULTS, accept=1, k=8, order=2, threshold=3)),
+        ("enable clear with K 0 and L 7, which rule 9 does not check", dict(OSD_DEFAULTS, k=0, order=7)),
+        ("enabled", osd_settings()),
+        ("disabled again", None),
+    ]
+    s.program(code, priors, cap=6, threshold=0)
+    s.enable()
+    for label, osd in settings:
+        s.note(label)
+        s.program_osd(osd)
+        s.commit()
+        s.read(m.REG_COMMIT_ERROR)
+        s.read(m.REG_OSD)
+        osd_jobs(s, code, detectors, frames)
+    s.snapshot_osd()
+    return s
+
+
+def test_osd_regs(rng):
+    s = start("osd_regs")
+    s.note("reset values")
+    for addr in (m.REG_ID, m.REG_OSD, m.REG_OSD_LIMITS):
+        s.read(addr)
+    for index in range(len(m.OSD_STAT_NAMES)):
+        s.read(m.REG_STAT_OSD_RUNS + 4 * index)
+    for base in (m.REG_OSD_CONF_HIST_BASE, m.REG_OSD_COST_HIST_BASE):
+        for index in range(m.HIST_BINS):
+            s.read(base + 4 * index)
+
+    s.note("read and write masks")
+    for value in (0xFFFFFFFF, 0, 0x5A5A5A5A, 0xA5A5A5A5):
+        s.write(m.REG_OSD, value)
+        s.read(m.REG_OSD)
+        s.write(m.REG_OSD_LIMITS, value)
+        s.read(m.REG_OSD_LIMITS)
+    for _ in range(4):
+        s.write(m.REG_OSD, int(rng.integers(1 << 32)))
+        s.read(m.REG_OSD)
+        s.write(m.REG_OSD_LIMITS, int(rng.integers(1 << 32)))
+        s.read(m.REG_OSD_LIMITS)
+
+    s.note("read-only statistics and unmapped neighbours")
+    for addr in (m.REG_STAT_OSD_RUNS, m.REG_STAT_OSD_SOLVED, m.REG_STAT_OSD_ACCEPTS, m.REG_OSD_CONF_HIST_BASE,
+                 m.REG_OSD_CONF_HIST_BASE + 0x3C, m.REG_OSD_COST_HIST_BASE, m.REG_OSD_COST_HIST_BASE + 0x3C):
+        assert s.write(addr, 0xFFFFFFFF) == 1
+        s.read(addr)
+    for addr in (0x098, 0x0FC, 0x124, 0x13C, 0x480, 0x4FC, 0x800):
+        assert s.write(addr, 0xFFFFFFFF) == 1
+        s.read(addr)
+    for addr in (0x08D, 0x11E, 0x121, 0x402, 0x443):
+        s.read(addr, 0)
+        assert s.write(addr, 0xFFFFFFFF) == 1
+
+    s.note("rule 9")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.01, 0.01)
+    s.program(code, priors, osd=osd_settings())
+    s.enable()
+    random_jobs(s, code, priors, 2, [0.01], rng)
+    cases = [
+        ("K 0", dict(k=0), 1),
+        (f"K {m.FULL.k_max + 1}", dict(k=m.FULL.k_max + 1), 1),
+        ("K 63", dict(k=63), 1),
+        ("L 5", dict(order=5), 1),
+        ("L 7 and K 0", dict(order=7, k=0), 1),
+        ("K 1", dict(k=1), 0),
+        (f"K {m.FULL.k_max}, L 0", dict(k=m.FULL.k_max, order=0), 0),
+        ("enable clear, K 0, L 7", dict(enable=0, k=0, order=7), 0),
+    ]
+    for label, options, refused in cases:
+        s.note(f"{label}: {'refused' if refused else 'accepted'}")
+        s.program_osd(osd_settings(**options))
+        s.commit()
+        assert bool(s.block.commit_error) == bool(refused)
+        s.read(m.REG_COMMIT_ERROR)
+        s.read(m.REG_STATUS, 0x7)
+        s.read(m.REG_IRQ_STATUS, 0x3)
+        s.write(m.REG_IRQ_STATUS, 0x3)
+        s.read(m.REG_OSD)
+        random_jobs(s, code, priors, 1, [0.01], rng)
+
+    s.note("rule 9 with other rules")
+    s.program_osd(osd_settings(k=0))
+    s.write(m.REG_DECODE, 12 | 0 << 8 | len(code.logicals) << 16)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.write(m.REG_IRQ_STATUS, 0x3)
+    s.snapshot_osd()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -1268,6 +1665,17 @@ TESTS = {
     "commit_rows": test_commit_rows,
     "sliding_wrap": test_sliding_wrap,
     "sliding_timing": test_sliding_timing,
+    "osd_solved": test_osd_solved,
+    "osd_fail": test_osd_fail,
+    "osd_dependent": test_osd_dependent,
+    "osd_ties": test_osd_ties,
+    "osd_k": test_osd_k,
+    "osd_order": test_osd_order,
+    "osd_accept": test_osd_accept,
+    "osd_sliding": test_osd_sliding,
+    "osd_hist": test_osd_hist,
+    "osd_disabled": test_osd_disabled,
+    "osd_regs": test_osd_regs,
 }
 
 
