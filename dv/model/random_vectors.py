@@ -21,6 +21,8 @@ BIG_DEADLINE = vectors.BIG_DEADLINE
 CATEGORIES = ("iteration_zero", "converged", "converged_at_cap", "not_converged", "accepted")
 CHAIN_MAX = 6
 SLIDING_SHARE = 0.4
+OSD_SHARE = 0.5
+K_CHOICES = (1, 2, 8, 31, 32, 40, 47, 48)
 
 
 @dataclass
@@ -40,6 +42,12 @@ class Draw:
     sliding: int = 0
     commit_rounds: int = 0
     commit_mask: int = 0
+    osd_enable: int = 0
+    osd_accept: int = 0
+    osd_k: int = 32
+    osd_order: int = 4
+    osd_threshold: int = 0
+    osd_cost_limit: int = m.OSD_COST_MAX
 
     def geometry_word(self):
         c = self.code
@@ -51,8 +59,18 @@ class Draw:
     def sliding_word(self):
         return self.sliding | self.commit_rounds << 4
 
+    def osd_word(self):
+        return self.osd_enable | self.osd_accept << 1 | self.osd_k << 8 | self.osd_order << 16
+
+    def osd_limits_word(self):
+        return self.osd_threshold | self.osd_cost_limit << 16
+
+    def osd_settings(self):
+        return (self.osd_k, self.osd_order) if self.osd_enable else None
+
     def shadow(self):
-        return Shadow(self.geometry_word(), self.decode_word(), self.slot_words, self.sliding_word(), self.commit_mask)
+        return Shadow(self.geometry_word(), self.decode_word(), self.slot_words, self.sliding_word(), self.commit_mask,
+                      self.osd_word())
 
     def describe(self):
         c = self.code
@@ -66,6 +84,9 @@ class Draw:
                 f"priors {self.prior_mode} threshold {self.threshold} mask {self.mask:04x}")
         if self.sliding:
             text += f" sliding C {self.commit_rounds} commit mask {self.commit_mask:06x}"
+        if self.osd_enable:
+            text += (f" OSD K {self.osd_k} L {self.osd_order} accept {self.osd_accept} threshold {self.osd_threshold}"
+                     f" cost limit {self.osd_cost_limit}")
         return text
 
 
@@ -76,6 +97,7 @@ class Shadow:
     slot_words: list
     sliding: int = 0
     commit_mask: int = 0
+    osd: int = 0
 
 
 # commit rules, written from the register description rather than taken from the model
@@ -130,6 +152,10 @@ def rule_errors(shadow, build=m.FULL):
             error |= 1 << 8
         elif any(col >= nb for col in named):
             open_bits |= 1 << 8
+    if shadow.osd & 1:
+        k, order = (shadow.osd >> 8) & 0x3F, (shadow.osd >> 16) & 0x7
+        if not (1 <= k <= build.k_max and order <= 4):
+            error |= 1 << 9
     return error, open_bits
 
 
@@ -139,6 +165,7 @@ def model_errors(shadow):
     block.write_config(m.REG_DECODE, shadow.decode)
     block.write_config(m.REG_SLIDING, shadow.sliding)
     block.write_config(m.REG_COMMIT_MASK, shadow.commit_mask)
+    block.write_config(m.REG_OSD, shadow.osd)
     for row, words in enumerate(shadow.slot_words):
         for slot, word in enumerate(words):
             block.write_config(m.REG_SLOT_BASE + (16 * row + slot) * 4, word)
@@ -253,6 +280,22 @@ def draw_sliding(rng, draw):
         draw.commit_mask |= int(rng.integers(1 << m.FULL.nb_max))
 
 
+def draw_osd(rng, draw):
+    """OSD settings of half the draws. The other half keep the enable clear with random fields,
+    K 0 and L above 4 included, which rule 9 leaves alone. Limits are placed by plan_jobs."""
+    if rng.random() < OSD_SHARE:
+        draw.osd_enable = 1
+        draw.osd_accept = int(rng.random() < 0.75)
+        draw.osd_k = int(rng.choice(K_CHOICES)) if rng.random() < 0.5 else int(rng.integers(1, m.FULL.k_max + 1))
+        draw.osd_order = int(rng.integers(0, 5))
+    else:
+        draw.osd_accept = int(rng.integers(2))
+        draw.osd_k = int(rng.integers(64))
+        draw.osd_order = int(rng.integers(8))
+        draw.osd_threshold = int(rng.integers(128))
+        draw.osd_cost_limit = int(rng.integers(1 << 13))
+
+
 def draw_code(rng, index, sliding=False):
     mb = int(rng.integers(2 if sliding else 1, 9))
     z = draw_z(rng)
@@ -283,6 +326,7 @@ def draw_code(rng, index, sliding=False):
     draw.parity = code.parity()
     if sliding:
         draw_sliding(rng, draw)
+    draw_osd(rng, draw)
     error, _ = rule_errors(draw.shadow())
     assert error == 0, f"drawn code breaks commit rules {error:#x}: {draw.describe()}"
     assert model_errors(draw.shadow()) == 0
@@ -304,8 +348,9 @@ def broken_draws(rng, draw):
     def dec(norm=draw.norm, cap=draw.cap, logicals=draw.logicals):
         return norm | cap << 8 | logicals << 16
 
-    def shadow(geometry=geometry, decode=decode, rows=words, sliding=draw.sliding_word(), mask=draw.commit_mask):
-        return Shadow(geometry, decode, rows, sliding, mask)
+    def shadow(geometry=geometry, decode=decode, rows=words, sliding=draw.sliding_word(), mask=draw.commit_mask,
+               osd=draw.osd_word()):
+        return Shadow(geometry, decode, rows, sliding, mask, osd)
 
     def first_valid(row):
         return next(i for i, w in enumerate(words[row]) if (w >> 16) & 1)
@@ -362,6 +407,15 @@ def broken_draws(rng, draw):
     elif c.mb > 1:
         cases.append(("sliding enable with C 0", shadow(sliding=1, mask=int(rng.integers(1 << 24)))))
 
+    # rule 9
+    if draw.osd_enable:
+        word = draw.osd_word() & ~(0x3F << 8)
+        cases.append(("OSD K 0", shadow(osd=word)))
+        cases.append(("OSD K above K_MAX", shadow(osd=word | int(rng.integers(m.FULL.k_max + 1, 64)) << 8)))
+        cases.append(("OSD order above 4", shadow(osd=draw.osd_word() & ~(0x7 << 16) | int(rng.integers(5, 8)) << 16)))
+    else:
+        cases.append(("OSD enable with K 0", shadow(osd=1 | int(rng.integers(8)) << 16)))
+
     out = []
     for label, case in cases:
         expected, open_bits = rule_errors(case)
@@ -383,7 +437,8 @@ class RandomSession(vectors.Session):
         self.counts = dict.fromkeys(CATEGORIES, 0)
         self.events = {"codes": 0, "sliding_codes": 0, "attempts": 0, "middle_windows": 0, "mid_job_commits": 0,
                        "commits_with_jobs_queued": 0, "refused_commits": 0, "snapshots": 0, "reads_in_traffic": 0,
-                       "tag_gaps": 0, "jobs_with_prior_-128": 0}
+                       "tag_gaps": 0, "jobs_with_prior_-128": 0, "osd_codes": 0, "osd_sliding_codes": 0,
+                       "osd_decisions": 0, "osd_accepts": 0}
         self.decided = 0
         self.draw = None
 
@@ -407,6 +462,10 @@ class RandomSession(vectors.Session):
         self.write(m.REG_THRESHOLD, draw.threshold | draw.mask << 16)
         self.write(m.REG_DEADLINE, BIG_DEADLINE)
         self.program_sliding(draw.sliding, draw.commit_rounds, draw.commit_mask)
+        if self.block.read_config(m.REG_OSD) != draw.osd_word():
+            self.write(m.REG_OSD, draw.osd_word())
+        if self.block.read_config(m.REG_OSD_LIMITS) != draw.osd_limits_word():
+            self.write(m.REG_OSD_LIMITS, draw.osd_limits_word())
         for i, row in enumerate(draw.outcome_map):
             if self.block.shadow.outcome_map[i] != row:
                 self.write(m.REG_OUTCOME_MAP + 4 * i, row)
@@ -433,6 +492,8 @@ class RandomSession(vectors.Session):
         self.write(m.REG_GEOMETRY, shadow.geometry)
         self.write(m.REG_DECODE, shadow.decode)
         self.program_sliding(shadow.sliding & 1, shadow.sliding >> 4, shadow.commit_mask)
+        if self.block.read_config(m.REG_OSD) != shadow.osd:
+            self.write(m.REG_OSD, shadow.osd)
         self.write_slots(shadow.slot_words)
         self.commit()
         assert self.block.commit_error & ~open_bits == expected
@@ -462,9 +523,14 @@ class RandomSession(vectors.Session):
         code = draw.code
         supports = code.logicals[: draw.logicals]
         rates = self.error_rates(count, code.n)
+        osd_bit, cost = np.zeros(count, bool), np.zeros(count, np.int64)
         if not draw.sliding:
             detectors = self.window_syndromes(draw, rates)
             result = m.decoder.decode(code.rows, code.nb, code.z, draw.priors, detectors, supports, draw.norm, draw.cap)
+            if draw.osd_enable:
+                batch = m.decoder.post_process(code.rows, code.nb, code.z, result, detectors, supports, draw.osd_k,
+                                               draw.osd_order)
+                result.correction, osd_bit, cost = batch.correction, batch.solved, batch.cost
         else:
             step = draw.commit_rounds * code.bpr
             chains = self.rng.integers(0, CHAIN_MAX + 1, size=count)
@@ -478,9 +544,13 @@ class RandomSession(vectors.Session):
                 chosen = np.flatnonzero(chains == k)
                 part = m.decoder.decode_attempt(code.rows, code.nb, code.z, draw.priors, [detectors[i] for i in chosen],
                                                 supports, draw.norm, draw.cap, code.bpr, draw.commit_rounds,
-                                                draw.commit_mask)
+                                                draw.commit_mask, osd=draw.osd_settings())
                 for name in ("converged", "iterations", "confidence", "correction"):
                     getattr(result, name)[chosen] = getattr(part, name)
+                if draw.osd_enable:
+                    osd_bit[chosen], cost[chosen] = part.osd, part.osd_cost
+        if draw.osd_enable:
+            self.place_osd_limits(draw, result.confidence[osd_bit], cost[osd_bit])
         seen = result.confidence[result.converged]
         pick = self.rng.random()
         if len(seen) and pick < 0.7:
@@ -505,6 +575,24 @@ class RandomSession(vectors.Session):
                 outcomes.append(int(self.rng.integers(1 << 16)))
         return detectors, outcomes
 
+    def place_osd_limits(self, draw, confidences, costs):
+        """Threshold and cost limit at or next to a value that a frame of the draw reaches, or at the ends."""
+        pick = self.rng.random()
+        if len(confidences) and pick < 0.6:
+            draw.osd_threshold = int(np.clip(int(self.rng.choice(confidences)) + int(self.rng.integers(-1, 2)), 0, 127))
+        elif pick < 0.8:
+            draw.osd_threshold = 0
+        else:
+            draw.osd_threshold = int(self.rng.integers(128))
+        pick = self.rng.random()
+        if len(costs) and pick < 0.5:
+            draw.osd_cost_limit = int(np.clip(int(self.rng.choice(costs)) + int(self.rng.integers(-1, 2)), 0,
+                                              m.OSD_COST_MAX))
+        elif pick < 0.8:
+            draw.osd_cost_limit = m.OSD_COST_MAX
+        else:
+            draw.osd_cost_limit = int(self.rng.integers(0, 400))
+
     def count(self, word, cap):
         converged, iterations = (word >> 9) & 1, (word >> 12) & 0x3F
         if converged and iterations == 0:
@@ -516,6 +604,8 @@ class RandomSession(vectors.Session):
         else:
             self.counts["not_converged"] += 1
         self.counts["accepted"] += (word >> 8) & 1
+        self.events["osd_decisions"] += (word >> 57) & 1
+        self.events["osd_accepts"] += (word >> 57) & (word >> 8) & 1
         self.decided += 1
 
     def send(self, detectors, outcome, first=0, count=None, tag=None):
@@ -560,6 +650,9 @@ class RandomSession(vectors.Session):
         elif choice == 1:
             self.read(m.REG_STAT_BASE + 4 * int(self.rng.integers(len(m.STAT_NAMES))))
             self.read(m.REG_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS)))
+            self.read(int(self.rng.choice([m.REG_STAT_OSD_RUNS + 4 * int(self.rng.integers(3)),
+                                           m.REG_OSD_CONF_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS)),
+                                           m.REG_OSD_COST_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS))])))
         elif choice == 2:
             self.read(m.REG_IRQ_STATUS, 0x3)
             self.read(m.REG_COMMIT_ERROR)
@@ -567,6 +660,8 @@ class RandomSession(vectors.Session):
             self.read(m.REG_GEOMETRY)
             self.read(m.REG_DECODE)
             self.read(m.REG_THRESHOLD)
+            self.read(m.REG_OSD)
+            self.read(m.REG_OSD_LIMITS)
         elif choice == 4:
             code = self.draw.code
             column, word = int(self.rng.integers(code.nb)), int(self.rng.integers((code.z + 3) // 4))
@@ -579,6 +674,7 @@ class RandomSession(vectors.Session):
     def quiet_checks(self):
         """After a drain every counter and interrupt bit is settled, but for the overruns."""
         self.snapshot_windows()
+        self.read_osd_statistics()
         self.events["snapshots"] += 1
         self.read_irq()
         self.write(m.REG_IRQ_STATUS, int(self.rng.integers(64)))
@@ -595,6 +691,8 @@ class RandomSession(vectors.Session):
         self.note(f"code {self.events['codes']}: {draw.describe()}")
         self.events["codes"] += 1
         self.events["sliding_codes"] += draw.sliding
+        self.events["osd_codes"] += draw.osd_enable
+        self.events["osd_sliding_codes"] += draw.osd_enable & draw.sliding
         if old is None:
             self.write_shadow(draw)
             self.commit()
@@ -697,7 +795,8 @@ def main():
         print(f"random_{seed}: {s.decided} decided ({counts}); {events}; {time.time() - began:.1f} s", flush=True)
     print("total: " + ", ".join(f"{key.replace('_', ' ')} {value}" for key, value in totals.items()))
     missing = [key for key in CATEGORIES if totals[key] == 0]
-    missing += [key for key in ("middle_windows", "jobs_with_prior_-128") if event_totals[key] == 0]
+    missing += [key for key in ("middle_windows", "jobs_with_prior_-128", "osd_decisions", "osd_accepts")
+                if event_totals[key] == 0]
     if missing:
         raise SystemExit("no job of kind " + ", ".join(missing))
 
