@@ -32,7 +32,15 @@ PLAN = [
 EXTRA = [("bb90_r2", (0.01, 0.02, 0.03), 8)]
 
 # sliding-window mode: code, physical error rates, threshold, C, k (attempts of W + k C rounds)
-SLIDING_PLAN = [("toric4x6_r4", (0.015, 0.02, 0.025), 6, 2, 3)]
+SLIDING_PLAN = [("toric4x6_r4", (0.015, 0.02, 0.025), 8, 2, 3)]
+SLIDING_FRAMES = 100000
+CHUNK = 20000
+# ordered-statistics post-processor on the window-mode points: K, L and cost limit; the OSD threshold is the
+# window threshold
+OSD_K = 32
+OSD_ORDER = 4
+OSD_COST_LIMIT = 8191
+
 # reported only: attempts of four rounds in windows of W = 2 or 3, against the four rounds as one window
 ONE_WINDOW_PLAN = [("toric4x6_r2", 1, 2, "toric4x6_r4"), ("toric4x6_r3", 1, 1, "toric4x6_r4")]
 
@@ -63,6 +71,34 @@ def run(code, p, frames, seed, prior_max=14, norm=12, depth=decoder.PIPE_DEPTH, 
             "failed": int(failed.sum()),
             "converged": int(result.converged.sum()),
             "iterations": float(result.iterations[result.converged].mean()) if result.converged.any() else 0.0,
+        }
+    return out
+
+
+def run_osd(code, p, frames, seed, threshold, cap=32):
+    """The window-mode patterns of run() with OSD on unconverged frames and OSD accept on, in both formats."""
+    rng = np.random.default_rng(seed)
+    p_meas = p * MEASUREMENT_RATIO
+    errors = codes.sample_errors(code, p, p_meas, frames, rng)
+    syndromes = code.syndrome(errors).reshape(frames, code.mb, code.z)
+    actual = code.logical_flips(errors) @ (1 << np.arange(len(code.logicals)))
+    out = {}
+    for fixed in (True, False):
+        table = priors(code, p, p_meas, PRIOR_MAX, fixed)
+        result = decoder.decode(code.rows, code.nb, code.z, table, syndromes, code.logicals, NORM, cap, fixed=fixed)
+        batch = decoder.post_process(code.rows, code.nb, code.z, result, syndromes, code.logicals, OSD_K, OSD_ORDER)
+        plain = result.converged & (result.confidence >= threshold)
+        rescued = batch.solved & (result.confidence >= threshold) & (batch.cost <= OSD_COST_LIMIT)
+        accepted = plain | rescued
+        out[fixed] = {
+            "accepted": int(accepted.sum()),
+            "failed": int((accepted & (batch.correction != actual)).sum()),
+            "solved": int(batch.solved.sum()),
+            "ran": int(batch.ran.sum()),
+            "rescued": int(rescued.sum()),
+            "rescued_failed": int((rescued & (batch.correction != actual)).sum()),
+            "off_accepted": int(plain.sum()),
+            "off_failed": int((plain & (result.correction != actual)).sum()),
         }
     return out
 
@@ -120,6 +156,9 @@ def load_codes():
 def point(task):
     """One comparison point, run in a worker process."""
     load_codes()
+    if task[0] == "osd":
+        _, name, p, frames, seed, threshold = task
+        return run_osd(_CODES[name], p, frames, seed, threshold)
     if task[0] == "sliding":
         _, name, p, frames, seed, commit_rounds, k, threshold, one_window = task
         other = _CODES[one_window] if one_window else None
@@ -153,9 +192,10 @@ def main():
     parser.add_argument("--quick", action="store_true", help="2,000 patterns and a short sweep, not gated")
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--out", help="write the RST tables here")
+    parser.add_argument("--sliding-frames", type=int, default=SLIDING_FRAMES, help="attempts per sliding rate")
     parser.add_argument("--extra", action="store_true", help="also report the two-round window code")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--modes", default="window,sliding", help="window, sliding or both, comma-separated")
+    parser.add_argument("--modes", default="window,sliding,osd", help="window, sliding and osd, comma-separated")
     args = parser.parse_args()
     modes = set(args.modes.split(","))
     frames = 2000 if args.quick else args.frames
@@ -180,10 +220,14 @@ def main():
         for name, rate_list, threshold in PLAN
         for index, p in enumerate(rate_list)
     ]
+    # each point is split in chunks of paired patterns so that two workers share the load evenly
+    sliding_frames = 2000 if args.quick else args.sliding_frames
     sliding_tasks = [
-        ("sliding", name, p, frames, (args.seed, 200 + index), commit_rounds, k, threshold, None)
+        ("sliding", name, p, min(CHUNK, sliding_frames - first), (args.seed, 200 + index, first // CHUNK),
+         commit_rounds, k, threshold, None)
         for name, rate_list, threshold, commit_rounds, k in SLIDING_PLAN
         for index, p in enumerate(rate_list)
+        for first in range(0, sliding_frames, CHUNK)
     ]
     one_window_tasks = [
         ("sliding", name, p, frames, (args.seed, 300 + index), commit_rounds, k, threshold, whole)
@@ -191,13 +235,23 @@ def main():
         for index, p in enumerate(SLIDING_PLAN[0][1])
         for threshold in [SLIDING_PLAN[0][2]]
     ]
+    # the same seeds as the window-mode points, so OSD off is the window-mode result
+    osd_tasks = [
+        ("osd", name, p, frames, (args.seed, index), threshold)
+        for name, rate_list, threshold in plan
+        for index, p in enumerate(rate_list)
+    ]
+    if "osd" not in modes:
+        osd_tasks = []
     if "window" not in modes:
         main_tasks, sweep_tasks, depth_tasks = [], [], []
     if "sliding" not in modes:
         sliding_tasks, one_window_tasks = [], []
-    tasks = sliding_tasks + one_window_tasks + main_tasks + sweep_tasks + depth_tasks
+    tasks = osd_tasks + sliding_tasks + one_window_tasks + main_tasks + sweep_tasks + depth_tasks
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(point, tasks, chunksize=1)
+    osd_out = results[: len(osd_tasks)]
+    results = results[len(osd_tasks) :]
     sliding_out = results[: len(sliding_tasks)]
     results = results[len(sliding_tasks) :]
     one_window_out = results[: len(one_window_tasks)]
@@ -231,10 +285,53 @@ def main():
         text += table(("code", "p", "threshold", "accepted fixed", "accepted float", "difference",
                        "failure fixed", "failure float", "difference", "gated"), rows)
 
+    # ordered-statistics post-processor, gated fixed against float
+    rows, effect = [], []
+    for task, out in zip(osd_tasks, osd_out):
+        _, name, p, _, _, threshold = task
+        fixed_accept, fixed_lfr = rates(out[True])
+        float_accept, float_lfr = rates(out[False])
+        d_accept = relative(fixed_accept, float_accept)
+        d_lfr = relative(fixed_lfr, float_lfr)
+        gated = any(name == entry[0] for entry in PLAN)
+        for label, value in (("acceptance", d_accept), ("logical failure", d_lfr)):
+            if gated and abs(value) > TOLERANCE:
+                misses.append(f"{name} OSD p={p}: {label} differs by {value:+.1%}")
+        rows.append((name, p, fixed_accept, float_accept, f"{d_accept:+.1%}", f"{fixed_lfr:.2e} ({out[True]['failed']})",
+                     f"{float_lfr:.2e} ({out[False]['failed']})", f"{d_lfr:+.1%}", out[True]["solved"],
+                     out[False]["solved"], "yes" if gated else "no"))
+        for fixed, label in ((True, "fixed"), (False, "float")):
+            entry = out[fixed]
+            off = {"accepted": entry["off_accepted"], "failed": entry["off_failed"]}
+            off_accept, off_lfr = rates(off)
+            on_accept, on_lfr = rates(entry)
+            effect.append((name, p, label, off_accept, on_accept, f"{off_lfr:.2e} ({off['failed']})",
+                           f"{on_lfr:.2e} ({entry['failed']})", f"{entry['solved']} / {entry['ran']}",
+                           f"{entry['rescued']} ({entry['rescued_failed']})"))
+    if osd_tasks:
+        text += ["Ordered-statistics post-processor, fixed point against floating point", "-" * 69, "",
+                 f"The window-mode patterns ({frames} per rate) with OSD on every unconverged frame, K {OSD_K}, "
+                 f"L {OSD_ORDER}, OSD accept on, OSD threshold equal to the window threshold, cost limit "
+                 f"{OSD_COST_LIMIT}. Gated like the window mode.", ""]
+        text += table(("code", "p", "accepted fixed", "accepted float", "difference", "failure fixed", "failure float",
+                       "difference", "solved fixed", "solved float", "gated"), rows)
+        text += ["OSD on against OSD off", "-" * 22, "",
+                 "The same patterns, reported, not gated. Solved counts frames solved among those OSD ran on, and "
+                 "accepted by OSD the decisions accepted with the OSD bit, with their failures in parentheses.", ""]
+        text += table(("code", "p", "format", "accepted off", "accepted on", "failure off", "failure on", "solved",
+                       "accepted by OSD"), effect)
+
     # sliding-window mode, gated
     rows = []
+    points = {}
     for task, out in zip(sliding_tasks, sliding_out):
-        _, name, p, _, _, commit_rounds, k, threshold, _ = task
+        key = task[1], task[2], task[5], task[6], task[7]
+        if key not in points:
+            points[key] = {True: dict.fromkeys(out[True], 0), False: dict.fromkeys(out[False], 0)}
+        for fixed in (True, False):
+            for field, value in out[fixed].items():
+                points[key][fixed][field] += value
+    for (name, p, commit_rounds, k, threshold), out in points.items():
         fixed_accept, fixed_lfr = rates(out[True])
         float_accept, float_lfr = rates(out[False])
         d_accept = relative(fixed_accept, float_accept)
@@ -247,7 +344,7 @@ def main():
                      f"{d_lfr:+.1%}"))
     if sliding_tasks:
         text += ["Sliding-window mode, fixed point against floating point", "-" * 55, "",
-                 f"{frames} attempts per rate, each decoded as a chain of windows with the same schedule in both "
+                 f"{sliding_frames} attempts per rate, each decoded as a chain of windows with the same schedule in both "
                  "formats, measurement errors at half the data rate. Gated like the window mode.", ""]
         text += table(("code", "C", "windows", "p", "threshold", "accepted fixed", "accepted float", "difference",
                        "failure fixed", "failure float", "difference"), rows)
