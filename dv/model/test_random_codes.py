@@ -69,4 +69,15 @@ def test_broken_draws_are_refused(draws):
     assert {"z one", "nb 25", "cap 33", "norm zero", "logicals 17", "duplicate block-column",
             "shift at or above Z", "column weight seven", "rounds times bpr", "sliding C 0", "sliding C equal to W",
             "sliding C above W", "sliding one round", "sliding committed column missing",
-            "sliding enable with C 0"} <= found
+            "sliding enable with C 0", "OSD K 0", "OSD K above K_MAX", "OSD order above 4",
+            "OSD enable with K 0"} <= found
+
+
+def test_osd_draws(draws):
+    seen = draws[0]
+    enabled = [d for d in seen if d.osd_enable]
+    assert 0.35 < len(enabled) / len(seen) < 0.65
+    assert any(d.sliding for d in enabled) and any(not d.sliding for d in enabled)
+    assert all(1 <= d.osd_k <= 48 and d.osd_order <= 4 for d in enabled)
+    assert {1, 48} <= {d.osd_k for d in enabled} and {0, 4} <= {d.osd_order for d in enabled}
+    assert any(d.osd_k == 0 or d.osd_order > 4 for d in seen if not d.osd_enable)
