@@ -297,8 +297,9 @@ def main():
         for label, value in (("acceptance", d_accept), ("logical failure", d_lfr)):
             if gated and abs(value) > TOLERANCE:
                 misses.append(f"{name} OSD p={p}: {label} differs by {value:+.1%}")
-        rows.append((name, p, fixed_accept, float_accept, f"{d_accept:+.1%}", f"{fixed_lfr:.2e} ({out[True]['failed']})",
-                     f"{float_lfr:.2e} ({out[False]['failed']})", f"{d_lfr:+.1%}", out[True]["solved"],
+        rows.append((name, p, fixed_accept, float_accept, f"{d_accept:+.1%}",
+                     f"{fixed_lfr:.2e} ({out[True]['failed']})", f"{float_lfr:.2e} ({out[False]['failed']})",
+                     f"{d_lfr:+.1%}", out[True]["solved"],
                      out[False]["solved"], "yes" if gated else "no"))
         for fixed, label in ((True, "fixed"), (False, "float")):
             entry = out[fixed]

@@ -306,11 +306,9 @@ def residual(code_rows, z, syndrome, hard):
     return out
 
 
-def sweep_pairs(order):
-    """Index pairs of the flipped solutions in sweep order, skipping those past the order."""
-    singles = [(a,) for a in range(order)]
-    pairs = [(a, b) for a in range(4) for b in range(a + 1, 4) if b < order]
-    return singles + pairs
+def sweep_picks(order):
+    """Dependencies XORed into x0 by each flipped solution, in sweep order."""
+    return [(a,) for a in range(order)] + [(a, b) for a in range(order) for b in range(a + 1, order)]
 
 
 @dataclass
@@ -368,13 +366,14 @@ def osd(code_rows, nb, z, posterior, syndrome, k, order, columns=None):
     # combination sweep
     x0 = combination
     flips = list(dependencies.values())[: min(order, len(dependencies))]
-    solutions = [x0] + [functools.reduce(operator.xor, [flips[a] for a in pick], x0) for pick in sweep_pairs(len(flips))]
-    costs = [sum(chosen[j] for j in range(count) if (int(x) >> j) & 1) for x in solutions]
+    solutions = [x0] + [functools.reduce(operator.xor, [flips[a] for a in pick], x0)
+                        for pick in sweep_picks(len(flips))]
+    costs = [sum(chosen[j] for j in range(count) if (x >> j) & 1) for x in solutions]
     winner = 0
     for index, cost in enumerate(costs):
         if cost < costs[winner]:
             winner = index
-    return Osd(True, costs[winner], candidates, chosen, pivots, dependencies, x0, int(solutions[winner]), winner, costs)
+    return Osd(True, costs[winner], candidates, chosen, pivots, dependencies, x0, solutions[winner], winner, costs)
 
 
 @dataclass

@@ -342,8 +342,8 @@ def decision(bank, tag, outcome, converged, iterations, confidence, correction, 
     else:
         accept = (osd and bank.osd_accept and clean and confidence >= bank.osd_threshold
                   and cost <= bank.osd_cost_limit)
-    word = decision_word(tag, int(accept), int(converged), STATUS_DECODED, iterations, confidence, correction, corrected,
-                         int(osd))
+    word = decision_word(tag, int(accept), int(converged), STATUS_DECODED, iterations, confidence, correction,
+                         corrected, int(osd))
     return word, converged and clean, osd and clean
 
 

@@ -323,10 +323,9 @@ def test_carry_patch():
     rng = np.random.default_rng(12)
     detectors = (rng.random((300, code.mb + 2, code.z)) < 0.3).astype(np.uint8)
     priors = rng.integers(2, 12, size=(code.nb, code.z))
-    result = decoder.decode(code.rows, code.nb, code.z, priors, detectors[:, : code.mb], code.logicals * columns[None, :, None],
-                            12, 1)
-    batch = decoder.post_process(code.rows, code.nb, code.z, result, detectors[:, : code.mb],
-                                 code.logicals * columns[None, :, None], 6, 4)
+    committed = code.logicals * columns[None, :, None]
+    result = decoder.decode(code.rows, code.nb, code.z, priors, detectors[:, : code.mb], committed, 12, 1)
+    batch = decoder.post_process(code.rows, code.nb, code.z, result, detectors[:, : code.mb], committed, 6, 4)
     hits = np.flatnonzero(batch.solved)
     assert len(hits)
     plain = decoder.carry(code.rows, code.z, detectors[:, : code.mb], result.posterior, 1, columns)

@@ -1518,7 +1518,7 @@ def test_osd_hist(rng):
         bins = sorted(by_cost)
         spread = [by_cost[b] for b in bins[:: max(1, len(bins) // 8)] + bins[-1:]]
         chosen = list(dict.fromkeys(spread + [by_confidence[b] for b in sorted(by_confidence)]))
-        s.note(f"largest prior {prior_max}, cap {cap}: cost bins {sorted(by_cost)}, confidence bins {sorted(by_confidence)}")
+        s.note(f"largest prior {prior_max}, cap {cap}: cost bins {bins}, confidence bins {sorted(by_confidence)}")
         s.program(code, priors, cap=cap, logicals=logicals, threshold=0, mask=0x0003,
                   osd=osd_settings(k=48, threshold=4, cost_limit=300))
         if first:
