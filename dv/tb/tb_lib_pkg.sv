@@ -60,6 +60,11 @@ package tb_lib_pkg;
       end
     endtask
 
+    static task automatic program_osd(input tb_code code);
+      write_reg(REG_CFG_OSD, code.osd_word());
+      write_reg(REG_CFG_OSD_LIMITS, code.osd_limits_word());
+    endtask
+
     static task automatic wait_commit(output logic [31:0] status);
       bit error;
       int unsigned polls;
@@ -82,8 +87,9 @@ package tb_lib_pkg;
       if (error) tb_error("commit: refused with PSLVERR");
       wait_commit(status);
       read_reg(REG_COMMIT_ERROR, commit_error);
-      if (!error_expected && commit_error[7:0] != 0) tb_error($sformatf("commit: COMMIT_ERROR %h", commit_error));
-      if (error_expected && commit_error[7:0] == 0) tb_error("commit: a bad bank was taken");
+      if (!error_expected && commit_error[CERR_W-1:0] != 0)
+        tb_error($sformatf("commit: COMMIT_ERROR %h", commit_error));
+      if (error_expected && commit_error[CERR_W-1:0] == 0) tb_error("commit: a bad bank was taken");
       if (!error_expected && !status[0]) tb_error("commit: STATUS.configured still 0");
     endtask
 

@@ -73,9 +73,16 @@ package tb_pkg;
   function automatic string beat_text(input logic [63:0] data);
     decision_beat_t beat;
     beat = data;
-    return $sformatf("tag %0d acc %0d conv %0d st %0d it %0d conf %0d corr %h out %h",
+    return $sformatf("tag %0d acc %0d conv %0d st %0d it %0d conf %0d corr %h out %h osd %0d",
                      beat.tag, beat.accept, beat.converged, beat.status, beat.iterations,
-                     beat.confidence, beat.correction, beat.corrected);
+                     beat.confidence, beat.correction, beat.corrected, beat.osd);
+  endfunction
+
+  function automatic logic [63:0] with_osd(input logic [63:0] data, input bit osd);
+    decision_beat_t beat;
+    beat = data;
+    beat.osd = osd;
+    return beat;
   endfunction
 
   typedef enum int {
@@ -104,6 +111,12 @@ package tb_pkg;
     int unsigned check_mask = 0;
     int unsigned deadline = 432;
     int unsigned prior = 10;
+    bit osd_enable = 1'b0;
+    bit osd_accept = 1'b0;
+    int unsigned osd_k = 32;
+    int unsigned osd_order = 4;
+    int unsigned osd_threshold = 0;
+    int unsigned osd_cost_limit = OSD_COST_MAX;
     bit slot_valid[MB_MAX][SLOTS];
     int unsigned slot_col[MB_MAX][SLOTS];
     int unsigned slot_shift[MB_MAX][SLOTS];
@@ -124,6 +137,23 @@ package tb_pkg;
 
     function int unsigned beats();
       return rounds * beats_per_round;
+    endfunction
+
+    // O(b), charged on top of J(b) when OSD is enabled
+    function int unsigned osd_cycles();
+      return OSD_FIXED_CYCLES + nb + osd_k + 2 * ((osd_k + OSD_GROUP - 1) / OSD_GROUP);
+    endfunction
+
+    function int unsigned osd_job_cycles();
+      return job_cycles() + (osd_enable ? osd_cycles() : 0);
+    endfunction
+
+    function logic [31:0] osd_word();
+      return 32'(osd_enable) | (32'(osd_accept) << 1) | (32'(osd_k) << 8) | (32'(osd_order) << 16);
+    endfunction
+
+    function logic [31:0] osd_limits_word();
+      return 32'(osd_threshold) | (32'(osd_cost_limit) << 16);
     endfunction
 
     function logic [31:0] geometry_word();

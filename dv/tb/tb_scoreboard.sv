@@ -33,11 +33,16 @@ module tb_scoreboard
     if (beat.status == 2'd3) tb_pkg::tb_error($sformatf("decision: status 3: %h", data));
     if (beat.iterations > ITER_CAP_MAX) tb_pkg::tb_error($sformatf("decision: iterations %0d", beat.iterations));
     if (beat.status != STATUS_DECODED) begin
-      if (beat.accept || beat.converged || beat.iterations != 0 || beat.confidence != 0 || beat.correction != 0)
+      if (beat.accept || beat.converged || beat.osd || beat.iterations != 0 || beat.confidence != 0
+          || beat.correction != 0)
         tb_pkg::tb_error($sformatf("decision: undecoded job with decoder fields: %s", tb_pkg::beat_text(data)));
     end
-    if (beat.accept && !(beat.status == STATUS_DECODED && beat.converged))
-      tb_pkg::tb_error($sformatf("decision: accepted without convergence: %s", tb_pkg::beat_text(data)));
+    if (beat.accept && !(beat.status == STATUS_DECODED && (beat.converged || beat.osd)))
+      tb_pkg::tb_error($sformatf("decision: accepted without convergence or OSD: %s", tb_pkg::beat_text(data)));
+    if (beat.converged && beat.osd)
+      tb_pkg::tb_error($sformatf("decision: converged and OSD both set: %s", tb_pkg::beat_text(data)));
+    if (beat.osd && beat.iterations == 0)
+      tb_pkg::tb_error($sformatf("decision: OSD bit at iteration zero: %s", tb_pkg::beat_text(data)));
     if (beat.status == STATUS_DECODED && beat.iterations == 0) begin
       if (!beat.converged || beat.confidence != CONF_FULL || beat.correction != 0)
         tb_pkg::tb_error($sformatf("decision: iteration-zero fields: %s", tb_pkg::beat_text(data)));
