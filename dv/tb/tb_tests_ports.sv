@@ -37,6 +37,11 @@ module tb_tests_ports
   longint unsigned trace_base = 0;
   logic [2:0] occupancy = 3'b001;
 
+  // the OSD histograms are statistics registers above the configuration bank
+  function automatic bit in_osd_histograms(input logic [APB_ADDR_W-1:0] addr);
+    return addr[1:0] == 2'b00 && addr >= REG_OSD_CONF_HIST_BASE && addr < REG_OSD_COST_HIST_BASE + 4 * HIST_BINS;
+  endfunction
+
   function automatic bit in_table(input logic [APB_ADDR_W-1:0] addr);
     if (addr[1:0] != 2'b00) return 1'b0;
     return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
@@ -49,7 +54,7 @@ module tb_tests_ports
       low = 1;
       high = WAIT_ANY;
     end else begin
-      low = (!write && addr < REG_CFG_GEOMETRY) ? 1 : 0;
+      low = (!write && (addr < REG_CFG_GEOMETRY || (in_osd_histograms(addr) && !refused))) ? 1 : 0;
       high = low;
     end
   endfunction
@@ -739,6 +744,15 @@ module tb_tests_ports
       local_read(APB_ADDR_W'(REG_STAT_BASE + 4 * index), 32'h0, '1, "reset");
     for (int index = 0; index < HIST_BINS; index++)
       local_read(APB_ADDR_W'(REG_HIST_BASE + 4 * index), 32'h0, '1, "reset");
+    local_read(REG_STAT_OSD_RUNS, 32'h0, '1, "reset");
+    local_read(REG_STAT_OSD_SOLVED, 32'h0, '1, "reset");
+    local_read(REG_STAT_OSD_ACCEPTS, 32'h0, '1, "reset");
+    for (int index = 0; index < HIST_BINS; index++) begin
+      local_read(APB_ADDR_W'(REG_OSD_CONF_HIST_BASE + 4 * index), 32'h0, '1, "reset");
+      local_read(APB_ADDR_W'(REG_OSD_COST_HIST_BASE + 4 * index), 32'h0, '1, "reset");
+    end
+    flop_read(REG_CFG_OSD, 32'h0004_2000, '1, "reset");
+    flop_read(REG_CFG_OSD_LIMITS, 32'h1FFF_0000, '1, "reset");
     flop_read(REG_CFG_GEOMETRY, 32'h0, '1, "reset");
     flop_read(REG_CFG_DECODE, 32'h0000_200E, '1, "reset");
     flop_read(REG_CFG_THRESHOLD, 32'h0, '1, "reset");
@@ -763,6 +777,12 @@ module tb_tests_ports
     write_expect(APB_ADDR_W'(REG_CFG_OUTCOME_MAP + 12), 32'h0000_0008, 1'b0, 0, 0, "write");
     write_expect(tb_lib::slot_addr(0, 13), 32'h0001_0101, 1'b0, 0, 0, "write");
     flop_read(tb_lib::slot_addr(0, 13), 32'h0, '1, "write");
+    write_expect(REG_CFG_OSD, 32'hFFFF_FFFF, 1'b0, 0, 0, "write");
+    flop_read(REG_CFG_OSD, 32'h0007_3F03, '1, "write");
+    write_expect(REG_CFG_OSD_LIMITS, 32'hFFFF_FFFF, 1'b0, 0, 0, "write");
+    flop_read(REG_CFG_OSD_LIMITS, 32'h1FFF_007F, '1, "write");
+    write_expect(REG_CFG_OSD, 32'h0004_2000, 1'b0, 0, 0, "write");
+    write_expect(REG_CFG_OSD_LIMITS, 32'h1FFF_0000, 1'b0, 0, 0, "write");
 
     // a commit is busy right behind the command, then done
     code = small_code(1);
@@ -871,10 +891,12 @@ module tb_tests_ports
 
     code = small_code(1);
     start(code);
-    unmapped = '{14'h01C, 14'h038, 14'h03C, 14'h080, 14'h0FC, 14'h110, 14'h13C, 14'h180, 14'h1FC, 14'h400, 14'hFFC,
+    unmapped = '{14'h01C, 14'h038, 14'h03C, 14'h080, 14'h098, 14'h0FC, 14'h110, 14'h124, 14'h13C, 14'h180, 14'h1FC,
+                 14'h480, 14'h4FC, 14'hFFC,
                  APB_ADDR_W'(LLR_END), 14'h1FFC, APB_ADDR_W'(SUPPORT_END), 14'h3FFC};
     misaligned = '{14'h001, 14'h006, 14'h00F, 14'h012, 14'h043, 14'h101, 14'h142, 14'h203, 14'h1001, 14'h2002};
-    read_only = '{REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_BASE, 14'h034, REG_HIST_BASE, 14'h07C};
+    read_only = '{REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_BASE, 14'h034, REG_HIST_BASE, 14'h07C,
+                  REG_STAT_OSD_RUNS, REG_STAT_OSD_ACCEPTS, REG_OSD_CONF_HIST_BASE, 14'h47C};
 
     foreach (unmapped[index]) begin
       wait_range(unmapped[index], 1'b0, 1'b1, low, high);
