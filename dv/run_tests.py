@@ -62,6 +62,18 @@ TESTS = [
     ("sliding_code_switch", "small"),
     ("sliding_first_cycle", "small"),
     ("sliding_expiry", "small"),
+    ("osd_latency", "full"),
+    ("osd_period", "full"),
+    ("osd_sliding_latency", "full"),
+    ("osd_iteration", "full"),
+    ("osd_expiry", "small"),
+    ("osd_deadline_setting", "small"),
+    ("osd_flush", "small"),
+    ("osd_reset", "small"),
+    ("osd_code_switch", "small"),
+    ("osd_enable_change", "small"),
+    ("osd_backpressure", "small"),
+    ("osd_first_cycle", "small"),
 ]
 
 # unit testbenches: name, file list, top

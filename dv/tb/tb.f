@@ -18,4 +18,5 @@ dv/tb/tb_tests_control.sv
 dv/tb/tb_tests_ports.sv
 dv/tb/tb_tests_timing.sv
 dv/tb/tb_tests_sliding.sv
+dv/tb/tb_tests_osd.sv
 dv/tb/tb_top.sv

@@ -158,6 +158,8 @@ module tb_top;
 
   tb_tests_sliding u_sliding ();
 
+  tb_tests_osd u_osd ();
+
   // asserted at any point of a cycle, released just after a rising edge; the bus models drive
   // at the falling edge, so an access or beat queued on return lands in the first cycle after reset
   task automatic apply_reset(input int unsigned hold, input int unsigned phase);
@@ -222,6 +224,7 @@ module tb_top;
       if (!found) u_ports.run(test, found);
       if (!found) u_timing.run(test, found);
       if (!found) u_sliding.run(test, found);
+      if (!found) u_osd.run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
     end
 
