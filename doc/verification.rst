@@ -192,6 +192,33 @@ own.
    * - ``sliding_first_cycle``, ``sliding_expiry``
      - an access and a beat in the first cycle after a reset that cut an attempt of a sliding bank, and deadline
        expiry of a final window and of a buffer that a middle window has just handed back
+   * - ``osd_latency``
+     - full size, cap 32, K 32, L 4, jobs every 512 cycles that all go through OSD, half of them solved: every
+       decision within 448 cycles and within J(b) + O(b) of its last beat, the OSD counters and histograms, then
+       the largest K of the reset deadline (K 40 at cap 32, K 48 at cap 31) with no timeout
+   * - ``osd_period``, ``osd_iteration``
+     - full size, OSD in every job, one beat every 64 cycles with no aggregator stall and last beats 512 cycles
+       apart, the iteration length (8 cycles) from caps 32 and 24, and the latency difference of K 32 and K 8
+       (30 cycles, as O(b) gives) and of OSD on and off (at most O(b))
+   * - ``osd_sliding_latency``
+     - full size, BPR 1, W 8, C 7, cap 32, K 32, one round every 64 cycles, OSD in every window: every decision
+       within 448 cycles and within J(b) + O(b) of the attempt's last beat, no overrun, STAT_OSD_RUNS equal to the
+       number of windows
+   * - ``osd_expiry``, ``osd_deadline_setting``
+     - deadlines that expire from before OSD starts through every stage of its schedule, at K 6 and K 1: a timeout
+       within 8 cycles of the expiry, the queued job behind it decided normally, and only finished passes counted.
+       Settings with J(b) + O(b) above DEADLINE(b), taken by the commit, where OSD frames time out and a last beat
+       behind a busy decoder is held until the decoder is idle
+   * - ``osd_flush``, ``osd_reset``
+     - a flush with and without a job open while a frame is in OSD (no effect on the frame), and resets inside
+       OSD and at random points of traffic, followed by an access to an OSD register in the first cycle after reset
+   * - ``osd_code_switch``, ``osd_enable_change``
+     - commits that change the OSD enable, K, the accept enable and both limits while a frame is in OSD (the frame
+       keeps its bank), the enable changed between jobs, CFG_OSD written and CTRL.enable cleared during OSD,
+       commit rule 9 with the enable set and clear, and solved frames rejected by the check mask
+   * - ``osd_backpressure``, ``osd_first_cycle``
+     - the decision stream stalled for 2,500 cycles and at 20% ready with OSD frames arriving, nothing lost and no
+       timeout, and an access to every new register in the first cycle after a reset that cut an OSD frame
    * - ``stats_lag``
      - a snapshot and a clear one cycle before, in and one cycle after the cycle in which a decision counts
    * - ``port_reset_one_edge``, ``port_first_cycle_one_edge``
@@ -266,6 +293,11 @@ own.
    * - ``unit_cn_array``
      - ties, equal inputs, zero and saturated Q, normalization for every factor, missing minima, inactive slots and
        lanes, random layers with the stored state
+
+The OSD tests predict every decision without the reference model. Their codes have all priors zero, so the
+posteriors stay zero, a nonzero syndrome never converges and every key is 0. The candidates are then the columns
+0 to K' - 1, an error on candidate columns is solved at cost 0 with the confidence (127, no logicals loaded) and
+correction of the confidence pass, and detector rows that differ on two equal block-rows make OSD fail.
 
 Every test above runs in the event-driven simulator, and ``make test`` also runs the reduced-build tests in
 Verilator. ``make coverage`` runs them all again in Verilator, the full-size tests and replays on the full build and
