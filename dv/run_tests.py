@@ -18,7 +18,7 @@ KNOWN_ISSUES = "dv/known_issues.txt"
 TOP = "tb_top"
 
 # limits of the small build, from the package
-SMALL_LIMITS = {"mb": 3, "nb": 6, "z": 4, "slots": 4}
+SMALL_LIMITS = {"mb": 3, "nb": 6, "z": 4, "slots": 4, "k": 6}
 
 # self-contained tests and the build they need
 TESTS = [
@@ -126,6 +126,8 @@ def vector_size(path):
         if address == 0x100 and fields[0] == "W":
             mb, nb, z = data & 0xF, (data >> 4) & 0x1F, (data >> 9) & 0x7F
             large = mb > SMALL_LIMITS["mb"] or nb > SMALL_LIMITS["nb"] or z > SMALL_LIMITS["z"]
+        elif address == 0x11C and fields[0] == "W":
+            large = bool(data & 1) and ((data >> 8) & 0x3F) > SMALL_LIMITS["k"]
         elif 0x200 <= address < 0x400:
             row, slot = (address - 0x200) // 64, ((address - 0x200) // 4) % 16
             large = row >= SMALL_LIMITS["mb"] or slot >= SMALL_LIMITS["slots"]
