@@ -951,7 +951,7 @@ module tb_tests_osd
 
   // bank changes around OSD frames
 
-  // a frame whose OSD is under way when a commit of a new bank and the other writes act
+  // commit of a new bank while a frame is in OSD
   task automatic switch_run(input string label, input tb_code old_code, input tb_code new_code, input int unsigned column,
                             input int unsigned latency, output int unsigned runs);
     tb_job job;
@@ -968,7 +968,9 @@ module tb_tests_osd
     tb_lib::expect_job(job);
     tb_lib::send_job(job, 0, ok);
     closed = tb_clock::cycle;
-    wait_until(closed + inside_osd(old_code, latency, 0) - MB_MAX - 8);
+    // a frame of a bank with OSD off is decided O(b) sooner, so the commit lands in its decoding
+    wait_until(closed + inside_osd(old_code, old_code.osd_enable ? latency : latency - old_code.osd_cycles(), 0)
+               - MB_MAX - 8);
     tb_apb::write(REG_CMD, CMD_COMMIT, error);
     if (error) tb_error({label, ": commit refused"});
     tb_lib::cycles(MB_MAX + 6);
