@@ -524,7 +524,7 @@ module tb_tests_osd
     if (offset == elimination + int'(code.osd_k)) return "elimination result";
     if (offset <= elimination + int'(code.osd_k) + 3) return "sweep";
     if (offset <= elimination + int'(code.osd_k) + 4 + int'(groups)) return "patch";
-    if (offset < int'(code.osd_cycles())) return "result";
+    if (offset < int'(code.osd_cycles())) return "result hold";
     return "after OSD";
   endfunction
 

@@ -37,9 +37,9 @@ module tb_tests_ports
   longint unsigned trace_base = 0;
   logic [2:0] occupancy = 3'b001;
 
-  // the OSD histograms are statistics registers above the configuration bank
+  // the OSD histograms answer as the registers below 0x100 do, misaligned accesses included
   function automatic bit in_osd_histograms(input logic [APB_ADDR_W-1:0] addr);
-    return addr[1:0] == 2'b00 && addr >= REG_OSD_CONF_HIST_BASE && addr < REG_OSD_COST_HIST_BASE + 4 * HIST_BINS;
+    return addr >= REG_OSD_CONF_HIST_BASE && addr < REG_OSD_COST_HIST_BASE + 4 * HIST_BINS;
   endfunction
 
   function automatic bit in_table(input logic [APB_ADDR_W-1:0] addr);
@@ -47,14 +47,15 @@ module tb_tests_ports
     return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
   endfunction
 
-  // wait states of an access, where a refused one waits as a local register below 0x100 and takes none above
+  // wait states of an access, where a refused one waits as an accepted one below 0x100 and in the OSD
+  // histograms, and takes none elsewhere
   function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, input bit refused,
                                      output int unsigned low, output int unsigned high);
     if (in_table(addr) && !refused) begin
       low = 1;
       high = WAIT_ANY;
     end else begin
-      low = (!write && (addr < REG_CFG_GEOMETRY || (in_osd_histograms(addr) && !refused))) ? 1 : 0;
+      low = (!write && (addr < REG_CFG_GEOMETRY || in_osd_histograms(addr))) ? 1 : 0;
       high = low;
     end
   endfunction
@@ -894,7 +895,8 @@ module tb_tests_ports
     unmapped = '{14'h01C, 14'h038, 14'h03C, 14'h080, 14'h098, 14'h0FC, 14'h110, 14'h124, 14'h13C, 14'h180, 14'h1FC,
                  14'h480, 14'h4FC, 14'hFFC,
                  APB_ADDR_W'(LLR_END), 14'h1FFC, APB_ADDR_W'(SUPPORT_END), 14'h3FFC};
-    misaligned = '{14'h001, 14'h006, 14'h00F, 14'h012, 14'h043, 14'h101, 14'h142, 14'h203, 14'h1001, 14'h2002};
+    misaligned = '{14'h001, 14'h006, 14'h00F, 14'h012, 14'h043, 14'h08D, 14'h101, 14'h142, 14'h203, 14'h401, 14'h47E,
+                   14'h1001, 14'h2002};
     read_only = '{REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_BASE, 14'h034, REG_HIST_BASE, 14'h07C,
                   REG_STAT_OSD_RUNS, REG_STAT_OSD_ACCEPTS, REG_OSD_CONF_HIST_BASE, 14'h47C};
 
