@@ -206,6 +206,7 @@ module imb_core
   logic        [   CORRECTION_W-1:0]              osd_correction;
   lane_mask_t  [         MB_MAX-1:0]              osd_carry_patch;
   logic        [          COL_W-1:0]              core_post_conf_col;
+  logic        [   CORRECTION_W-1:0]              osd_logical_loaded;
 
   // attempt
   logic                                           attempt_core_converged;
@@ -797,10 +798,10 @@ module imb_core
   assign osd_wanted = job_cfg_q.osd.enable && !converged_q && !window_zero_q && !osd_done;
   assign osd_start = (state_q == CORE_FINISH) && conf_done_q && !sweep_pending_q && osd_wanted && !job_expired;
 
-  // A result in the expiry cycle is a normal result, so only a pass without
-  // one is abandoned.
-  assign osd_take = (state_q == CORE_OSD) && osd_core_result_i.valid;
-  assign core_osd_abort_o = (state_q == CORE_OSD) && job_expired && !osd_core_result_i.valid;
+  // As in decoding, only a token presented by the expiry cycle is a normal
+  // result, so a result that arrives in that cycle is dropped.
+  assign osd_take = (state_q == CORE_OSD) && osd_core_result_i.valid && !job_expired;
+  assign core_osd_abort_o = (state_q == CORE_OSD) && job_expired;
 
   always_comb begin
     core_osd_start_o = '0;
@@ -826,7 +827,7 @@ module imb_core
       .core_osd_lane_valid_i    (job_lane_valid_q),
       .conv_osd_parity_s2_i     (conv_core_parity_s2),
       .osd_core_residual_o      (core_osd_residual_o),
-      .core_osd_active_i        (state_q == CORE_OSD),
+      .core_osd_active_i        ((state_q == CORE_OSD) && !job_expired),
       .osd_core_result_i        (osd_core_result_i),
       .osd_core_patch_i         (osd_core_patch_i),
       .osd_core_done_o          (osd_done),
@@ -837,7 +838,14 @@ module imb_core
   );
 
   // passes that end with a result, in their result cycle
-  assign core_stats_osd_o = osd_core_event_i;
+  assign core_stats_osd_o = osd_take ? osd_core_event_i : '0;
+
+  // support rows of logicals that are not loaded are not reset and take no part
+  always_comb begin
+    for (int unsigned logical = 0; logical < CORRECTION_W; logical++) begin
+      osd_logical_loaded[logical] = (LOGICAL_CNT_W'(logical) < job_cfg_q.logicals);
+    end
+  end
 
   // A middle window ends when its carry is written and its confidence result
   // is in. It leaves no token and folds into the attempt.
@@ -853,7 +861,7 @@ module imb_core
       .core_attempt_converged_i (converged_q),
       .core_attempt_iterations_i(iterations_q),
       .core_attempt_confidence_i(conf_confidence_q),
-      .core_attempt_correction_i(conf_correction_q ^ osd_correction),
+      .core_attempt_correction_i(conf_correction_q ^ (osd_correction & osd_logical_loaded)),
       .core_attempt_solved_i    (osd_solved),
       .core_attempt_cost_i      (osd_cost),
       .attempt_core_converged_o (attempt_core_converged),

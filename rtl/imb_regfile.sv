@@ -114,10 +114,9 @@ module imb_regfile
   assign apb_access = psel_i && penable_i;
   assign addr_aligned = (paddr_i[1:0] == 2'b00);
 
-  // The OSD histograms sit above the configuration space but are served here. A misaligned
-  // address in their range still goes to the code store, which refuses it without a wait state.
-  assign addr_osd_hist = (paddr_i[APB_ADDR_W-1:7] == REG_OSD_CONF_HIST_BASE[APB_ADDR_W-1:7])
-                         && addr_aligned;
+  // The OSD histograms sit above the configuration space but are served here,
+  // misaligned addresses of their range included, as below 0x100.
+  assign addr_osd_hist = (paddr_i[APB_ADDR_W-1:7] == REG_OSD_CONF_HIST_BASE[APB_ADDR_W-1:7]);
   assign addr_local = (paddr_i < REG_CFG_GEOMETRY) || addr_osd_hist;
   assign local_setup = apb_setup && addr_local;
 

@@ -63,7 +63,9 @@ module imb_regfile_sva
   assign osd_bin = paddr_i[5:2];
   assign osd_conf_word = stats_regfile_snapshot_i.osd_conf_hist[osd_bin];
   assign osd_cost_word = stats_regfile_snapshot_i.osd_cost_hist[osd_bin];
-  assign addr_config = (paddr_i >= REG_CFG_GEOMETRY) && !addr_osd_conf && !addr_osd_cost;
+  // the osd histogram range is local, misaligned addresses included
+  assign addr_config = (paddr_i >= REG_CFG_GEOMETRY)
+                       && (paddr_i[APB_ADDR_W-1:7] != REG_OSD_CONF_HIST_BASE[APB_ADDR_W-1:7]);
   assign addr_table = (paddr_i >= REG_CFG_LLR_BASE);
   assign cmd_commit_write = pwrite_i && (paddr_i == REG_CMD) && pwdata_i[0] && pstrb_i[0];
   assign any_command = regfile_store_commit_o || regfile_ingest_flush_o
