@@ -58,6 +58,8 @@ module imb_osd
   logic             [      OSD_K_W-1:0]                k_q;
   logic             [  GROUP_INDEX_W:0]                groups_q;
   logic             [  OSD_ORDER_W-1:0]                order_q;
+  logic             [   OSD_GROUPS-1:0]                first_q;
+  logic             [   OSD_GROUPS-1:0]                start_first;
   logic             [  GROUP_INDEX_W:0]                start_groups;
 
   // stage controls
@@ -92,6 +94,13 @@ module imb_osd
   assign start_groups = (GROUP_INDEX_W + 1)'((core_osd_start_i.k + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(
       OSD_GROUP
   ));
+  // the elimination finds list position 0 in group OSD_GROUPS - Q after the loads
+  always_comb begin
+    for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+      start_first[group] = ((GROUP_INDEX_W + 1)'(OSD_GROUPS - group) == start_groups);
+    end
+  end
+
   assign phase_last = (phase_left_q == PHASE_W'(1));
 
   always_comb begin
@@ -139,6 +148,7 @@ module imb_osd
       k_q <= '0;
       groups_q <= '0;
       order_q <= '0;
+      first_q <= '0;
     end else if (core_osd_start_i.valid) begin
       state_q <= OSD_SELECT;
       phase_left_q <= PHASE_W'(core_osd_start_i.nb) + PHASE_W'(SELECT_CYCLES);
@@ -146,6 +156,7 @@ module imb_osd
       k_q <= core_osd_start_i.k;
       groups_q <= start_groups;
       order_q <= core_osd_start_i.order;
+      first_q <= start_first;
     end else if (core_osd_abort_i) begin
       state_q <= OSD_IDLE;
       phase_left_q <= '0;
@@ -212,6 +223,7 @@ module imb_osd
       .rst_ni                (rst_ni),
       .osd_elim_start_i      (core_osd_start_i.valid),
       .osd_elim_abort_i      (core_osd_abort_i),
+      .osd_elim_first_i      (first_q),
       .core_elim_residual_i  (core_osd_residual_i),
       .build_elim_load_i     (build_elim_load),
       .build_elim_valid_i    (build_elim_valid),

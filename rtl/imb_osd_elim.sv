@@ -9,6 +9,7 @@ module imb_osd_elim
     input window_syndrome_t core_elim_residual_i,
 
     // columns of one candidate group, list order
+    input logic             [OSD_GROUPS-1:0] osd_elim_first_i,
     input logic             [OSD_GROUPS-1:0] build_elim_load_i,
     input logic             [ OSD_GROUP-1:0] build_elim_valid_i,
     input window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_i,
@@ -25,6 +26,8 @@ module imb_osd_elim
 );
 
   localparam int unsigned DEP_COUNT_W = $clog2(OSD_ORDER_MAX + 1);
+  localparam int unsigned STORE = OSD_GROUPS * OSD_GROUP;
+  localparam int unsigned TOP = STORE - OSD_GROUP;
 
   typedef logic [CHECKS-1:0] column_t;
   typedef logic [K_MAX-1:0] combination_t;
@@ -39,10 +42,12 @@ module imb_osd_elim
     return value & ~below;
   endfunction
 
-  // candidate columns, position 0 is the current step
-  column_t      [        K_MAX-1:0] column_q;
-  combination_t [        K_MAX-1:0] combination_q;
-  logic         [        K_MAX-1:0] valid_q;
+  // candidate columns, list position j at 8 (OSD_GROUPS - Q) + j once loaded
+  column_t      [        STORE-1:0] column_q;
+  combination_t [        STORE-1:0] combination_q;
+  logic         [        STORE-1:0] valid_q;
+  logic                             load;
+  combination_t [    OSD_GROUP-1:0] load_combination;
 
   // residual and its combination, x0 once eliminated
   column_t                          residual_q;
@@ -58,41 +63,72 @@ module imb_osd_elim
 
   // step
   column_t                          current;
+  combination_t                     current_combination;
+  logic                             current_valid;
   column_t                          pivot_check;
   logic                             nonpivot;
-  logic         [        K_MAX-1:0] hit;
+  logic         [        STORE-1:0] hit;
   logic                             residual_hit;
   logic         [  DEP_COUNT_W-1:0] order_count;
 
-  assign current = column_q[0];
-  assign pivot_check = valid_q[0] ? lowest_set(current) : '0;
-  assign nonpivot = valid_q[0] && (current == '0);
+  always_comb begin
+    current = '0;
+    current_combination = '0;
+    current_valid = 1'b0;
+    for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+      if (osd_elim_first_i[group]) begin
+        current = current | column_q[group*OSD_GROUP];
+        current_combination = current_combination | combination_q[group*OSD_GROUP];
+        current_valid = current_valid | valid_q[group*OSD_GROUP];
+      end
+    end
+  end
+
+  assign pivot_check = (osd_elim_step_i && current_valid) ? lowest_set(current) : '0;
+  assign nonpivot = osd_elim_step_i && current_valid && (current == '0);
 
   // every earlier pivot check is already clear in the current column, so any set bit qualifies
   always_comb begin
-    hit[0] = 1'b0;
-    for (int unsigned position = 1; position < K_MAX; position++) begin
+    for (int unsigned position = 0; position < STORE; position++) begin
       hit[position] = |(column_q[position] & pivot_check);
     end
   end
 
   assign residual_hit = |(residual_q & pivot_check);
 
-  // columns and their combinations move down one position a step
-  always_ff @(posedge clk_i) begin
-    for (int unsigned position = 0; position < K_MAX; position++) begin
-      if (build_elim_load_i[position/OSD_GROUP]) begin
-        column_q[position] <= column_t'(build_elim_column_i[position%OSD_GROUP]);
-        combination_q[position] <= combination_t'(1) << position;
-      end else if (osd_elim_step_i) begin
-        if (position + 1 < K_MAX) begin
-          column_q[position] <= column_q[position+1] ^ (hit[position+1] ? current : '0);
-          combination_q[position] <= combination_q[position+1]
-              ^ (hit[position+1] ? combination_q[0] : '0);
-        end else begin
-          column_q[position] <= '0;
-          combination_q[position] <= '0;
+  // a group enters at the top while the others move down a group; list position 8g + i
+  assign load = (build_elim_load_i != '0);
+
+  always_comb begin
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      load_combination[offset] = '0;
+      for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+        if (build_elim_load_i[group] && (group * OSD_GROUP + offset < K_MAX)) begin
+          load_combination[offset][group*OSD_GROUP+offset] = 1'b1;
         end
+      end
+    end
+  end
+
+  // no enable: the storage moves every cycle, and its contents matter only from the first load
+  // to the last step, when every cycle is a load or a step
+  always_ff @(posedge clk_i) begin
+    for (int unsigned position = 0; position < STORE; position++) begin
+      if (load) begin
+        if (position + OSD_GROUP >= STORE) begin
+          column_q[position] <= column_t'(build_elim_column_i[position-TOP]);
+          combination_q[position] <= load_combination[position-TOP];
+        end else begin
+          column_q[position] <= column_q[position+OSD_GROUP];
+          combination_q[position] <= combination_q[position+OSD_GROUP];
+        end
+      end else if (position + 1 < STORE) begin
+        column_q[position] <= column_q[position+1] ^ (hit[position+1] ? current : '0);
+        combination_q[position] <= combination_q[position+1]
+            ^ (hit[position+1] ? current_combination : '0);
+      end else begin
+        column_q[position] <= '0;
+        combination_q[position] <= '0;
       end
     end
   end
@@ -103,11 +139,12 @@ module imb_osd_elim
     end else if (osd_elim_start_i) begin
       valid_q <= '0;
     end else begin
-      for (int unsigned position = 0; position < K_MAX; position++) begin
-        if (build_elim_load_i[position/OSD_GROUP]) begin
-          valid_q[position] <= build_elim_valid_i[position%OSD_GROUP];
-        end else if (osd_elim_step_i) begin
-          valid_q[position] <= (position + 1 < K_MAX) ? valid_q[position+1] : 1'b0;
+      for (int unsigned position = 0; position < STORE; position++) begin
+        if (load) begin
+          valid_q[position] <= (position + OSD_GROUP >= STORE) ? build_elim_valid_i[position-TOP]
+              : valid_q[position+OSD_GROUP];
+        end else begin
+          valid_q[position] <= (position + 1 < STORE) ? valid_q[position+1] : 1'b0;
         end
       end
     end
@@ -118,9 +155,9 @@ module imb_osd_elim
     if (osd_elim_start_i) begin
       residual_q <= column_t'(core_elim_residual_i);
       residual_combination_q <= '0;
-    end else if (osd_elim_step_i && residual_hit) begin
+    end else if (residual_hit) begin
       residual_q <= residual_q ^ current;
-      residual_combination_q <= residual_combination_q ^ combination_q[0];
+      residual_combination_q <= residual_combination_q ^ current_combination;
     end
   end
 
@@ -130,15 +167,15 @@ module imb_osd_elim
       dep_count_q <= '0;
     end else if (osd_elim_start_i) begin
       dep_count_q <= '0;
-    end else if (osd_elim_step_i && nonpivot && (dep_count_q < DEP_COUNT_W'(OSD_ORDER_MAX))) begin
+    end else if (nonpivot && (dep_count_q < DEP_COUNT_W'(OSD_ORDER_MAX))) begin
       dep_count_q <= dep_count_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned index = 0; index < OSD_ORDER_MAX; index++) begin
-      if (osd_elim_step_i && nonpivot && (dep_count_q == DEP_COUNT_W'(index))) begin
-        dep_q[index] <= combination_q[0];
+      if (nonpivot && (dep_count_q == DEP_COUNT_W'(index))) begin
+        dep_q[index] <= current_combination;
       end
     end
   end

@@ -71,9 +71,11 @@ bind imb_ram_1p imb_ram_1p_sva #(
 bind imb_osd imb_osd_sva u_osd_sva (
   .*,
   .sequencer_idle             (state_q == OSD_IDLE),
-  .elim_valid_q               (u_elim.valid_q),
+  .elim_first                 (first_q),
   .elim_column_q              (u_elim.column_q),
-  .elim_combination_q         (u_elim.combination_q),
+  .elim_current               (u_elim.current),
+  .elim_current_valid         (u_elim.current_valid),
+  .elim_current_combination   (u_elim.current_combination),
   .elim_residual_q            (u_elim.residual_q),
   .elim_residual_combination_q(u_elim.residual_combination_q),
   .elim_pivot_check           (u_elim.pivot_check)

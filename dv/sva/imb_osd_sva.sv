@@ -1,44 +1,54 @@
 module imb_osd_sva
   import imb_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input osd_start_t                                core_osd_start_i,
-    input logic                                      core_osd_abort_i,
-    input osd_result_t                               osd_core_result_o,
-    input window_syndrome_t                          osd_core_patch_o,
-    input osd_event_t                                osd_core_event_o,
-    input osd_group_t                                select_build_group,
-    input logic                                      sequencer_idle,
-    input logic                                      osd_elim_step,
-    input logic             [ K_MAX-1:0]             elim_valid_q,
-    input logic             [ K_MAX-1:0][CHECKS-1:0] elim_column_q,
-    input logic             [ K_MAX-1:0][ K_MAX-1:0] elim_combination_q,
-    input logic             [CHECKS-1:0]             elim_residual_q,
-    input logic             [ K_MAX-1:0]             elim_residual_combination_q,
-    input logic             [CHECKS-1:0]             elim_pivot_check,
-    input logic                                      elim_sweep_valid,
-    input logic                                      elim_sweep_solved
+    input logic                                                    clk_i,
+    input logic                                                    rst_ni,
+    input osd_start_t                                              core_osd_start_i,
+    input logic                                                    core_osd_abort_i,
+    input osd_result_t                                             osd_core_result_o,
+    input window_syndrome_t                                        osd_core_patch_o,
+    input osd_event_t                                              osd_core_event_o,
+    input osd_group_t                                              select_build_group,
+    input logic                                                    sequencer_idle,
+    input logic                                                    osd_elim_step,
+    input logic             [          OSD_GROUPS-1:0]             elim_first,
+    input logic             [OSD_GROUPS*OSD_GROUP-1:0][CHECKS-1:0] elim_column_q,
+    input logic             [              CHECKS-1:0]             elim_current,
+    input logic                                                    elim_current_valid,
+    input logic             [               K_MAX-1:0]             elim_current_combination,
+    input logic             [              CHECKS-1:0]             elim_residual_q,
+    input logic             [               K_MAX-1:0]             elim_residual_combination_q,
+    input logic             [              CHECKS-1:0]             elim_pivot_check,
+    input logic                                                    elim_sweep_valid,
+    input logic                                                    elim_sweep_solved
 );
 
   localparam int unsigned AGE_W = 8;
   localparam int unsigned SELECT_CYCLES = 6;
   localparam int unsigned COST_BOUND = K_MAX * QMAG_MAX;
+  localparam int unsigned STORE = OSD_GROUPS * OSD_GROUP;
 
   // reference schedule of the open pass
-  logic             pass_open_q;
-  logic [AGE_W-1:0] pass_age_q;
-  logic [AGE_W-1:0] pass_due_q;
-  logic [AGE_W-1:0] group_first_q;
-  logic [AGE_W-1:0] group_last_q;
-  logic [AGE_W-1:0] start_groups;
+  logic              pass_open_q;
+  logic [ AGE_W-1:0] pass_age_q;
+  logic [ AGE_W-1:0] pass_due_q;
+  logic [ AGE_W-1:0] group_first_q;
+  logic [ AGE_W-1:0] group_last_q;
+  logic [ AGE_W-1:0] start_groups;
 
   // elimination bookkeeping
-  logic [AGE_W-1:0] step_index_q;
-  logic [K_MAX-1:0] nonpivot_mask_q;
-  logic [K_MAX-1:0] own_bit;
-  logic             step_valid;
-  logic             step_nonpivot;
+  logic [ AGE_W-1:0] step_index_q;
+  logic [ K_MAX-1:0] nonpivot_mask_q;
+  logic [ K_MAX-1:0] own_bit;
+  logic              step_valid;
+  logic              step_nonpivot;
+  logic              step_pivot;
+  logic              pivot_one_hot;
+  logic              pivot_step_q;
+  logic [CHECKS-1:0] pivot_check_q;
+  logic [ STORE-1:0] live;
+  logic              invalid_step_q;
+  logic [CHECKS-1:0] residual_previous_q;
 
   assign start_groups = (AGE_W'(core_osd_start_i.k) + AGE_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP);
 
@@ -123,13 +133,28 @@ module imb_osd_sva
     end else if (osd_elim_step) begin
       step_index_q <= step_index_q + 1'b1;
       if (step_nonpivot) begin
-        nonpivot_mask_q[step_index_q] <= 1'b1;
+        nonpivot_mask_q[OSD_POS_W'(step_index_q)] <= 1'b1;
       end
     end
   end
 
-  assign step_valid = osd_elim_step && elim_valid_q[0];
-  assign step_nonpivot = step_valid && (elim_column_q[0] == '0);
+  assign step_valid = osd_elim_step && elim_current_valid;
+  assign step_nonpivot = step_valid && (elim_current == '0);
+  assign step_pivot = step_valid && (elim_current != '0);
+  assign pivot_one_hot = $onehot0(elim_pivot_check);
+
+  // storage positions of the list, from the group of list position 0 up
+  always_comb begin
+    for (int unsigned position = 0; position < STORE; position++) begin
+      live[position] = 1'b0;
+      for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+        if (elim_first[group] && (position >= group * OSD_GROUP)) begin
+          live[position] = 1'b1;
+        end
+      end
+    end
+  end
+
   assign own_bit = K_MAX'(1) << step_index_q;
 
   a_step_in_range :
@@ -138,40 +163,42 @@ module imb_osd_sva
 
   a_step_combination :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    step_valid |-> ((elim_combination_q[0] & own_bit) != '0)
-                   && ((elim_combination_q[0] & ~((own_bit << 1) - 1'b1)) == '0));
+    step_valid |-> ((elim_current_combination & own_bit) != '0)
+                   && ((elim_current_combination & ~((own_bit << 1) - 1'b1)) == '0));
 
   a_pivot_is_one_hot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) osd_elim_step |-> $onehot0(
-      elim_pivot_check
-  ) && ((elim_pivot_check == '0) == (!elim_valid_q[0] || (elim_column_q[0] == '0))));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_elim_step |-> pivot_one_hot && ((elim_pivot_check == '0) == !step_pivot));
 
-  // after a pivot step no later column and not the residual keep a bit in its check
-  property p_pivot_cleared(int unsigned position);
-    @(posedge clk_i) disable iff (!rst_ni)
-    osd_elim_step && !core_osd_start_i.valid && !core_osd_abort_i && (elim_pivot_check != '0)
-    |=> (elim_column_q[position] & $past(
-        elim_pivot_check
-    )) == '0;
-  endproperty
+  // after a pivot step no later column and not the residual keep a bit in its check, and
+  // a step of an empty list position changes nothing
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pivot_step_q <= 1'b0;
+      pivot_check_q <= '0;
+      invalid_step_q <= 1'b0;
+      residual_previous_q <= '0;
+    end else begin
+      pivot_step_q <= osd_elim_step && step_pivot && !core_osd_start_i.valid && !core_osd_abort_i;
+      pivot_check_q <= elim_pivot_check;
+      invalid_step_q <= osd_elim_step && !elim_current_valid && !core_osd_start_i.valid;
+      residual_previous_q <= elim_residual_q;
+    end
+  end
 
-  for (genvar position = 0; position < K_MAX; position++) begin : g_pivot_cleared
+  for (genvar position = 0; position < STORE; position++) begin : g_pivot_cleared
     a_pivot_cleared :
-    assert property (p_pivot_cleared(position));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pivot_step_q && live[position] |-> (elim_column_q[position] & pivot_check_q) == '0);
   end
 
   a_residual_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    osd_elim_step && !core_osd_start_i.valid && (elim_pivot_check != '0)
-    |=> (elim_residual_q & $past(
-      elim_pivot_check
-  )) == '0);
+    pivot_step_q |-> (elim_residual_q & pivot_check_q) == '0);
 
   a_invalid_step_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    osd_elim_step && !elim_valid_q[0] && !core_osd_start_i.valid |=> $stable(
-      elim_residual_q
-  ));
+    invalid_step_q |-> elim_residual_q == residual_previous_q);
 
   // x0 is zero at every non-pivot
   a_x0_on_pivots :
