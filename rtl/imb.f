@@ -11,6 +11,8 @@ rtl/imb_scheduler.sv
 rtl/imb_convergence.sv
 rtl/imb_core_carry.sv
 rtl/imb_core_attempt.sv
+rtl/imb_osd_threshold.sv
+rtl/imb_osd_rank.sv
 rtl/imb_osd_select.sv
 rtl/imb_osd_build.sv
 rtl/imb_osd_elim.sv
