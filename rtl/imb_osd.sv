@@ -29,12 +29,13 @@ module imb_osd
     output osd_event_t       osd_core_event_o
 );
 
-  // cycles of the fixed phases; the drain pads the pass to OSD_FIXED_CYCLES + NB + K + 2Q
+  // phase lengths, with a drain that pads the pass to OSD_FIXED_CYCLES + NB + K + 2Q
   localparam int unsigned SELECT_CYCLES = 6;
   localparam int unsigned SWEEP_CYCLES = 3;
   localparam int unsigned DRAIN_CYCLES = OSD_FIXED_CYCLES - 2 - SELECT_CYCLES - SWEEP_CYCLES;
   localparam int unsigned PHASE_W = OSD_K_W;
-  localparam int unsigned GROUP_INDEX_W = OSD_K_W - $clog2(OSD_GROUP);
+  localparam int unsigned GROUP_SHIFT = $clog2(OSD_GROUP);
+  localparam int unsigned GROUP_INDEX_W = OSD_K_W - GROUP_SHIFT;
 
   typedef enum logic [2:0] {
     OSD_IDLE,
@@ -91,9 +92,9 @@ module imb_osd
   osd_event_t                                          event_q;
 
   // sequencer
-  assign start_groups = (GROUP_INDEX_W + 1)'((core_osd_start_i.k + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(
-      OSD_GROUP
-  ));
+  assign start_groups = (GROUP_INDEX_W + 1)'(((OSD_K_W + 1)'(core_osd_start_i.k) + (OSD_K_W + 1)'(OSD_GROUP - 1))
+      >> GROUP_SHIFT);
+
   // the elimination finds list position 0 in group OSD_GROUPS - Q after the loads
   always_comb begin
     for (int unsigned group = 0; group < OSD_GROUPS; group++) begin

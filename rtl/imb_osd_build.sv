@@ -4,7 +4,7 @@ module imb_osd_build
     input logic clk_i,
     input logic rst_ni,
 
-    // job fields, registered at the start
+    // job fields and the slot table, which the core holds for the whole pass
     input logic                    osd_build_start_i,
     input logic       [  MB_W-1:0] core_build_mb_i,
     input logic       [   Z_W-1:0] core_build_z_i,
@@ -36,7 +36,7 @@ module imb_osd_build
     osd_cand_t cand;
   } record_t;
 
-  // job fields; the slot table itself is held by the core for the whole pass
+  // job fields
   logic             [   MB_MAX-1:0] row_active_q;
   logic             [      Z_W-1:0] z_q;
   logic             [     COLS-1:0] col_mask_q;
@@ -44,7 +44,8 @@ module imb_osd_build
   // selection group, then the records
   logic             [OSD_GROUP-1:0] cand_valid_s1_q;
   osd_cand_t        [OSD_GROUP-1:0] cand_s1_q;
-  record_t          [    K_MAX-1:0] record_q;
+  logic             [    K_MAX-1:0] record_valid_q;
+  osd_cand_t        [    K_MAX-1:0] record_q;
 
   // column builders
   logic                             patch_pass;
@@ -71,27 +72,33 @@ module imb_osd_build
     end
   end
 
-  // records
+  // records; the data of an empty position is never used, because no solution selects it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_q <= '0;
+      record_valid_q <= '0;
     end else if (osd_build_start_i) begin
-      record_q <= '0;
+      record_valid_q <= '0;
     end else begin
       for (int unsigned position = 0; position < K_MAX; position++) begin
         if (osd_build_load_i[position/OSD_GROUP]) begin
-          record_q[position].valid <= cand_valid_s1_q[position%OSD_GROUP];
-          record_q[position].cand <= cand_valid_s1_q[position%OSD_GROUP]
-              ? cand_s1_q[position%OSD_GROUP] : '0;
+          record_valid_q[position] <= cand_valid_s1_q[position%OSD_GROUP];
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned position = 0; position < K_MAX; position++) begin
+      if (osd_build_load_i[position/OSD_GROUP]) begin
+        record_q[position] <= cand_s1_q[position%OSD_GROUP];
       end
     end
   end
 
   always_comb begin
     for (int unsigned position = 0; position < K_MAX; position++) begin
-      build_sweep_key_o[position] = record_q[position].cand.key;
-      build_sweep_logical_o[position] = record_q[position].cand.logical;
+      build_sweep_key_o[position] = record_q[position].key;
+      build_sweep_logical_o[position] = record_q[position].logical;
     end
   end
 
@@ -104,10 +111,10 @@ module imb_osd_build
       if (patch_pass) begin
         for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
           if (osd_build_patch_i[group] && (group * OSD_GROUP + offset < K_MAX)) begin
-            source[offset] = record_q[group*OSD_GROUP+offset];
-            source[offset].valid = record_q[group*OSD_GROUP+offset].valid
+            source[offset].cand = record_q[group*OSD_GROUP+offset];
+            source[offset].valid = record_valid_q[group*OSD_GROUP+offset]
                 && sweep_build_winner_i[group*OSD_GROUP+offset]
-                && col_mask_q[record_q[group*OSD_GROUP+offset].cand.col];
+                && col_mask_q[record_q[group*OSD_GROUP+offset].col];
           end
         end
       end else begin
