@@ -4,7 +4,7 @@ module imb_osd_build
     input logic clk_i,
     input logic rst_ni,
 
-    // job fields and the slot table, which the core holds for the whole pass
+    // job fields and the slot table, registered at the start
     input logic                    osd_build_start_i,
     input logic       [  MB_W-1:0] core_build_mb_i,
     input logic       [   Z_W-1:0] core_build_z_i,
@@ -37,6 +37,7 @@ module imb_osd_build
   } record_t;
 
   // job fields
+  row_slots_t       [   MB_MAX-1:0] rows_q;
   logic             [   MB_MAX-1:0] row_active_q;
   logic             [      Z_W-1:0] z_q;
   logic             [     COLS-1:0] col_mask_q;
@@ -59,6 +60,7 @@ module imb_osd_build
       for (int unsigned row = 0; row < MB_MAX; row++) begin
         row_active_q[row] <= (MB_W'(row) < core_build_mb_i);
       end
+      rows_q <= core_build_rows_i;
       z_q <= core_build_z_i;
       col_mask_q <= COLS'(core_build_col_mask_i);
     end
@@ -134,9 +136,9 @@ module imb_osd_build
         connect = 1'b0;
         shift   = '0;
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
-          if (core_build_rows_i[row][slot].valid && (core_build_rows_i[row][slot].col == source[offset].cand.col)) begin
+          if (rows_q[row][slot].valid && (rows_q[row][slot].col == source[offset].cand.col)) begin
             connect = 1'b1;
-            shift   = shift | core_build_rows_i[row][slot].shift;
+            shift   = shift | rows_q[row][slot].shift;
           end
         end
         if (source[offset].cand.lane >= shift) begin
