@@ -74,7 +74,7 @@ module imb_osd_build
     end
   end
 
-  // records; the data of an empty position is never used, because no solution selects it
+  // records, whose data is never used at an empty position because no solution selects it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_valid_q <= '0;

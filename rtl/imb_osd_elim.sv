@@ -96,7 +96,7 @@ module imb_osd_elim
 
   assign residual_hit = |(residual_q & pivot_check);
 
-  // a group enters at the top while the others move down a group; list position 8g + i
+  // a loaded group enters at the top while the others move down a group
   assign load = (build_elim_load_i != '0);
 
   always_comb begin
