@@ -29,12 +29,13 @@ module imb_osd
     output osd_event_t       osd_core_event_o
 );
 
-  // cycles of the fixed phases; the drain pads the pass to OSD_FIXED_CYCLES + NB + K + 2Q
+  // phase lengths, with a drain that pads the pass to OSD_FIXED_CYCLES + NB + K + 2Q
   localparam int unsigned SELECT_CYCLES = 6;
   localparam int unsigned SWEEP_CYCLES = 3;
   localparam int unsigned DRAIN_CYCLES = OSD_FIXED_CYCLES - 2 - SELECT_CYCLES - SWEEP_CYCLES;
   localparam int unsigned PHASE_W = OSD_K_W;
-  localparam int unsigned GROUP_INDEX_W = OSD_K_W - $clog2(OSD_GROUP);
+  localparam int unsigned GROUP_SHIFT = $clog2(OSD_GROUP);
+  localparam int unsigned GROUP_INDEX_W = OSD_K_W - GROUP_SHIFT;
 
   typedef enum logic [2:0] {
     OSD_IDLE,
@@ -58,6 +59,8 @@ module imb_osd
   logic             [      OSD_K_W-1:0]                k_q;
   logic             [  GROUP_INDEX_W:0]                groups_q;
   logic             [  OSD_ORDER_W-1:0]                order_q;
+  logic             [   OSD_GROUPS-1:0]                first_q;
+  logic             [   OSD_GROUPS-1:0]                start_first;
   logic             [  GROUP_INDEX_W:0]                start_groups;
 
   // stage controls
@@ -89,9 +92,16 @@ module imb_osd
   osd_event_t                                          event_q;
 
   // sequencer
-  assign start_groups = (GROUP_INDEX_W + 1)'((core_osd_start_i.k + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(
-      OSD_GROUP
-  ));
+  assign start_groups = (GROUP_INDEX_W + 1)'(((OSD_K_W + 1)'(core_osd_start_i.k) + (OSD_K_W + 1)'(OSD_GROUP - 1))
+      >> GROUP_SHIFT);
+
+  // the elimination finds list position 0 in group OSD_GROUPS - Q after the loads
+  always_comb begin
+    for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+      start_first[group] = ((GROUP_INDEX_W + 1)'(OSD_GROUPS - group) == start_groups);
+    end
+  end
+
   assign phase_last = (phase_left_q == PHASE_W'(1));
 
   always_comb begin
@@ -139,6 +149,7 @@ module imb_osd
       k_q <= '0;
       groups_q <= '0;
       order_q <= '0;
+      first_q <= '0;
     end else if (core_osd_start_i.valid) begin
       state_q <= OSD_SELECT;
       phase_left_q <= PHASE_W'(core_osd_start_i.nb) + PHASE_W'(SELECT_CYCLES);
@@ -146,6 +157,7 @@ module imb_osd
       k_q <= core_osd_start_i.k;
       groups_q <= start_groups;
       order_q <= core_osd_start_i.order;
+      first_q <= start_first;
     end else if (core_osd_abort_i) begin
       state_q <= OSD_IDLE;
       phase_left_q <= '0;
@@ -212,6 +224,7 @@ module imb_osd
       .rst_ni                (rst_ni),
       .osd_elim_start_i      (core_osd_start_i.valid),
       .osd_elim_abort_i      (core_osd_abort_i),
+      .osd_elim_first_i      (first_q),
       .core_elim_residual_i  (core_osd_residual_i),
       .build_elim_load_i     (build_elim_load),
       .build_elim_valid_i    (build_elim_valid),
