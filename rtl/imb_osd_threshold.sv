@@ -23,7 +23,6 @@ module imb_osd_threshold
   localparam int unsigned FINES = 1 << FINE_W;
   localparam int unsigned COUNT_W = OSD_K_W;
   localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
-  localparam int unsigned STORE_W = $clog2(K_MAX + 1);
   localparam int unsigned STORE_SKIP_W = (K_MAX > 1) ? $clog2(K_MAX) : 1;
   localparam int unsigned ARRIVALS = (Z_MAX < K_MAX) ? Z_MAX : K_MAX;
 
@@ -32,7 +31,7 @@ module imb_osd_threshold
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [Z_W-1:0] lane_count_t;
   typedef lane_count_t [Z_MAX-1:0] lane_prefix_t;
-  typedef logic [STORE_W-1:0] store_count_t;
+  typedef logic [OSD_COUNT_W-1:0] store_count_t;
   typedef store_count_t [K_MAX-1:0] store_prefix_t;
 
   typedef struct packed {
@@ -89,7 +88,7 @@ module imb_osd_threshold
   function automatic store_prefix_t store_prefix(input logic [K_MAX-1:0] bits);
     store_prefix_t counts;
     for (int slot = 0; slot < K_MAX; slot++) begin
-      counts[slot] = STORE_W'(bits[slot]);
+      counts[slot] = OSD_COUNT_W'(bits[slot]);
     end
     for (int span = 1; span < K_MAX; span = span * 2) begin
       for (int slot = 0; slot < K_MAX; slot++) begin
@@ -108,6 +107,8 @@ module imb_osd_threshold
   count_t       [   BINS-1:0] coarse_q;
   count_t       [   BINS-1:0] coarse_next;
   bin_t                       crossing_next;
+  store_count_t               kept_next;
+  store_count_t               total_next;
 
   // s2: key store and fine counters of the crossing bin
   logic                       tap_s2_valid_q;
@@ -117,7 +118,8 @@ module imb_osd_threshold
   key_t         [  K_MAX-1:0] store_q;
   store_count_t               store_count_q;
   key_t         [  K_MAX-1:0] store_next;
-  store_count_t               store_count_next;
+  store_count_t               kept_s2_q;
+  store_count_t               total_s2_q;
   bin_t                       fine_bin_q;
   count_t       [  FINES-1:0] fine_q;
   count_t       [  FINES-1:0] fine_next;
@@ -165,23 +167,38 @@ module imb_osd_threshold
         crossing_next = bin_t'(bin);
       end
     end
+    kept_next  = '0;
+    total_next = '0;
+    for (int bin = 1; bin <= BINS; bin++) begin
+      if (crossing_next == bin_t'(bin)) begin
+        kept_next  = OSD_COUNT_W'(coarse_q[bin-1]);
+        total_next = OSD_COUNT_W'(coarse_next[bin-1]);
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       coarse_q <= '0;
       crossing_s2_q <= bin_t'(BINS);
+      kept_s2_q <= '0;
+      total_s2_q <= '0;
     end else if (core_osd_tap_clear_i) begin
       coarse_q <= '0;
       crossing_s2_q <= bin_t'(BINS);
+      kept_s2_q <= '0;
+      total_s2_q <= '0;
     end else if (tap_s1_valid_q) begin
       coarse_q <= coarse_next;
       crossing_s2_q <= crossing_next;
+      kept_s2_q <= kept_next;
+      total_s2_q <= total_next;
     end
   end
 
   // Keys below the crossing bin are fewer than K_MAX and are kept as they are, so the fine
-  // counters of a lower bin can be rebuilt when the crossing moves down to it.
+  // counters of a lower bin can be rebuilt when the crossing moves down to it. The coarse
+  // counters already give how many keys stay and how many the store holds afterwards.
   always_comb begin
     store_move_t [K_MAX-1:0] kept;
     lane_move_t [Z_MAX-1:0] arrived;
@@ -190,17 +207,15 @@ module imb_osd_threshold
     lane_mask_t fresh;
     store_prefix_t live_skip;
     lane_prefix_t fresh_skip;
-    store_count_t live_total;
 
     for (int slot = 0; slot < K_MAX; slot++) begin
-      live[slot] = (STORE_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) < crossing_s2_q);
+      live[slot] = (OSD_COUNT_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) < crossing_s2_q);
     end
     for (int lane = 0; lane < Z_MAX; lane++) begin
       fresh[lane] = tap_active_s2_q[lane] && (bin_t'(tap_key_s2_q[lane][OSD_KEY_W-1:FINE_W]) < crossing_s2_q);
     end
     live_skip  = store_prefix(~live);
     fresh_skip = lane_prefix(~fresh);
-    live_total = STORE_W'(K_MAX) - live_skip[K_MAX-1];
 
     for (int slot = 0; slot < K_MAX; slot++) begin
       kept[slot].valid = live[slot];
@@ -249,17 +264,16 @@ module imb_osd_threshold
     for (int slot = 0; slot < ARRIVALS; slot++) begin
       appended[slot] = arrived[slot].key;
     end
-    for (int stage = 0; stage < STORE_W; stage++) begin
-      if (live_total[stage]) begin
+    for (int stage = 0; stage < OSD_COUNT_W; stage++) begin
+      if (kept_s2_q[stage]) begin
         for (int slot = K_MAX - 1; slot >= 0; slot--) begin
           appended[slot] = (slot >= (1 << stage)) ? appended[slot-(1<<stage)] : '0;
         end
       end
     end
     for (int slot = 0; slot < K_MAX; slot++) begin
-      store_next[slot] = (STORE_W'(slot) < live_total) ? kept[slot].key : appended[slot];
+      store_next[slot] = (OSD_COUNT_W'(slot) < kept_s2_q) ? kept[slot].key : appended[slot];
     end
-    store_count_next = live_total + STORE_W'(Z_MAX - fresh_skip[Z_MAX-1]);
   end
 
   // fine counters; the store also serves the threshold search, which never meets a tap
@@ -272,7 +286,7 @@ module imb_osd_threshold
       store_prefix_t stored_prefix;
       count_t previous;
       for (int slot = 0; slot < K_MAX; slot++) begin
-        stored[slot] = (STORE_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) == store_bin) &&
+        stored[slot] = (OSD_COUNT_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) == store_bin) &&
             (store_q[slot][FINE_W-1:0] <= FINE_W'(fine));
       end
       stored_prefix = store_prefix(stored);
@@ -294,7 +308,7 @@ module imb_osd_threshold
       store_count_q <= '0;
       fine_bin_q <= bin_t'(BINS);
     end else if (tap_s2_valid_q) begin
-      store_count_q <= store_count_next;
+      store_count_q <= total_s2_q;
       fine_bin_q <= crossing_s2_q;
     end
   end
