@@ -1,20 +1,18 @@
 module imb_osd_select_sva
   import imb_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           core_osd_tap_clear_i,
-    input logic                           core_osd_tap_valid_i,
-    input logic       [        COL_W-1:0] core_osd_tap_col_i,
-    input post_word_t                     core_osd_tap_word_i,
-    input lane_mask_t                     core_osd_lane_valid_i,
-    input osd_start_t                     osd_select_start_i,
-    input logic                           osd_select_abort_i,
-    input logic       [        COL_W-1:0] select_post_col_o,
-    input post_word_t                     post_select_word_i,
-    input table_req_t                     select_store_support_req_o,
-    input logic       [SUPPORT_ROW_W-1:0] store_select_support_rdata_i,
-    input osd_group_t                     select_build_group_o
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         core_osd_tap_clear_i,
+    input logic                         core_osd_tap_valid_i,
+    input logic       [      COL_W-1:0] core_osd_tap_col_i,
+    input osd_start_t                   osd_select_start_i,
+    input logic                         osd_select_abort_i,
+    input logic       [      COL_W-1:0] select_post_col_o,
+    input table_req_t                   select_store_support_req_o,
+    input osd_group_t                   select_build_group_o,
+    input logic       [OSD_COUNT_W-1:0] record_count_q,
+    input logic       [OSD_COUNT_W-1:0] threshold_store_count_q
 );
 
   localparam int unsigned AGE_W = NB_W + 4;
@@ -108,7 +106,7 @@ module imb_osd_select_sva
   always_comb begin
     frame_columns = COUNT_W'(pass_q.nb) * COUNT_W'(pass_q.z);
     group_first = AGE_W'(pass_q.nb) + AGE_W'(GROUP_AGE);
-    group_total = AGE_W'((pass_q.k + OSD_K_W'(OSD_GROUP - 1)) / OSD_GROUP);
+    group_total = AGE_W'(OSD_K_W'(pass_q.k + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP));
     group_due = pass_open_q && (pass_age_q >= group_first) && (pass_age_q < group_first + group_total);
     group_index = pass_age_q - group_first;
     for (int position = 0; position < OSD_GROUP; position++) begin
@@ -201,6 +199,18 @@ module imb_osd_select_sva
     && (pass_age_q == group_first + group_total)
     |-> (COUNT_W'(pass_listed_q) == ((COUNT_W'(pass_q.k) < frame_columns) ? COUNT_W'(pass_q.k)
                                                                           : frame_columns)));
+
+  // the key store holds only keys below the bin in which K_MAX keys are reached
+  a_store_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    threshold_store_count_q < OSD_COUNT_W'(K_MAX));
+
+  a_records_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_count_q <= OSD_COUNT_W'(K_MAX));
+
+  c_store_nearly_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    threshold_store_count_q == OSD_COUNT_W'(K_MAX - 1));
 
   c_ties_at_boundary :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
