@@ -112,7 +112,6 @@ module imb_osd_select
   lane_mask_t                                   tie_s1;
   lane_mask_t                                   select_s1;
   lane_prefix_t                                 tie_prefix_s1;
-  logic         [   LOGICALS-1:0]               logical_s1      [Z_MAX];
   logic         [    OSD_K_W-1:0]               ties_taken_s1;
 
   // s2: compaction
@@ -120,7 +119,7 @@ module imb_osd_select
   logic         [      COL_W-1:0]               walk_col_s2_q;
   lane_mask_t                                   select_s2_q;
   key_t         [      Z_MAX-1:0]               key_s2_q;
-  logic         [      Z_MAX-1:0][LOGICALS-1:0] logical_s2_q;
+  logic         [      Z_MAX-1:0][LOGICALS-1:0] logical_s2;
   lane_prefix_t                                 skip_prefix_s2;
   moving_t      [      Z_MAX-1:0]               moving_s2;
   // a word never adds more than K_MAX records, so the top bit goes unused at full size
@@ -198,9 +197,9 @@ module imb_osd_select
 
   always_comb begin
     select_store_support_req_o = '0;
-    select_store_support_req_o.valid = walk_issue;
+    select_store_support_req_o.valid = walk_s1_valid_q;
     select_store_support_req_o.bank = pass_bank_q;
-    select_store_support_req_o.col = walk_col;
+    select_store_support_req_o.col = walk_col_s1_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -244,12 +243,6 @@ module imb_osd_select
     end else begin
       ties_taken_s1 = ties_left_q;
     end
-    for (int lane = 0; lane < Z_MAX; lane++) begin
-      for (int logical = 0; logical < LOGICALS; logical++) begin
-        logical_s1[lane][logical] = store_select_support_rdata_i[logical*Z_MAX+lane]
-                                    && pass_col_mask_q[walk_col_s1_q];
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -266,8 +259,16 @@ module imb_osd_select
     walk_col_s2_q <= walk_col_s1_q;
     select_s2_q <= select_s1;
     key_s2_q <= key_s1_q;
+  end
+
+  // The support row is requested one cycle after the posterior word, so it arrives with
+  // the selected lanes and needs no pipeline register.
+  always_comb begin
     for (int lane = 0; lane < Z_MAX; lane++) begin
-      logical_s2_q[lane] <= logical_s1[lane];
+      for (int logical = 0; logical < LOGICALS; logical++) begin
+        logical_s2[lane][logical] = store_select_support_rdata_i[logical*Z_MAX+lane]
+                                    && pass_col_mask_q[walk_col_s2_q];
+      end
     end
   end
 
@@ -281,7 +282,7 @@ module imb_osd_select
       level[lane].skip = LANE_W'(skip_prefix_s2[lane]);
       level[lane].lane = LANE_W'(lane);
       level[lane].key = key_s2_q[lane];
-      level[lane].logical = logical_s2_q[lane];
+      level[lane].logical = logical_s2[lane];
     end
     for (int stage = 0; stage < LANE_W; stage++) begin
       moving_t [Z_MAX-1:0] next;

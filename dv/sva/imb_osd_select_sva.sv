@@ -119,17 +119,22 @@ module imb_osd_select_sva
     end
   end
 
-  // second walk
-  a_walk_columns :
+  // second walk: posterior words in cycles 1 to nb, support rows requested one cycle later
+  a_walk_posteriors :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    select_store_support_req_o.valid
-    == (pass_open_q && !osd_select_start_i.valid && (pass_age_q <= AGE_W'(pass_q.nb))));
+    pass_open_q && !osd_select_start_i.valid && (pass_age_q <= AGE_W'(pass_q.nb))
+    |-> (select_post_col_o == COL_W'(pass_age_q - 1'b1)));
 
-  a_walk_request :
+  a_walk_support :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     select_store_support_req_o.valid
-    |-> (select_store_support_req_o.col == COL_W'(pass_age_q - 1'b1))
-        && (select_post_col_o == select_store_support_req_o.col)
+    == (pass_open_q && !osd_select_start_i.valid && (pass_age_q >= AGE_W'(2))
+        && (pass_age_q <= AGE_W'(pass_q.nb) + 1'b1)));
+
+  a_walk_support_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    select_store_support_req_o.valid
+    |-> (select_store_support_req_o.col == COL_W'(pass_age_q - AGE_W'(2)))
         && (select_store_support_req_o.bank == pass_q.bank));
 
   // candidate groups
