@@ -112,6 +112,8 @@ module imb_osd_select
   lane_mask_t                                   tie_s1;
   lane_mask_t                                   select_s1;
   lane_prefix_t                                 tie_prefix_s1;
+  logic                                         tap_s1_valid;
+  lane_mask_t                                   fresh_s1;
   logic         [    OSD_K_W-1:0]               ties_taken_s1;
 
   // s2: compaction
@@ -134,6 +136,12 @@ module imb_osd_select
   logic         [OSD_COUNT_W-1:0]               taken_s3_q;
   packed_t      [      K_MAX-1:0]               shifted_s3;
   logic         [      K_MAX-1:0]               write_s3;
+  logic         [OSD_COUNT_W-1:0]               base_s3;
+  logic                                         tap_s3_valid;
+  logic         [OSD_COUNT_W-1:0]               kept_s3;
+  logic         [OSD_COUNT_W-1:0]               total_s3;
+  key_t         [      K_MAX-1:0]               kept_keys_s3;
+  key_t         [      K_MAX-1:0]               store_keys;
 
   // buffer, positions and groups
   osd_cand_t    [      K_MAX-1:0]               record_q;
@@ -146,16 +154,25 @@ module imb_osd_select
   osd_group_t                                   group_q;
 
   imb_osd_threshold u_threshold (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
-      .core_osd_tap_clear_i    (core_osd_tap_clear_i),
-      .core_osd_tap_valid_i    (core_osd_tap_valid_i),
-      .core_osd_tap_word_i     (core_osd_tap_word_i),
-      .core_osd_lane_valid_i   (core_osd_lane_valid_i),
-      .select_threshold_start_i(osd_select_start_i.valid),
-      .select_threshold_k_i    (osd_select_start_i.k),
-      .threshold_select_key_o  (threshold_key),
-      .threshold_select_ties_o (threshold_ties)
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .core_osd_tap_clear_i           (core_osd_tap_clear_i),
+      .core_osd_tap_valid_i           (core_osd_tap_valid_i),
+      .core_osd_lane_valid_i          (core_osd_lane_valid_i),
+      .select_threshold_key_s1_i      (key_s1_q),
+      .threshold_select_tap_s1_o      (tap_s1_valid),
+      .threshold_select_fresh_s1_o    (fresh_s1),
+      .select_threshold_key_s2_i      (key_s2_q),
+      .select_threshold_store_i       (store_keys),
+      .select_threshold_store_count_i (record_count_q),
+      .threshold_select_tap_s3_o      (tap_s3_valid),
+      .threshold_select_kept_s3_o     (kept_s3),
+      .threshold_select_total_s3_o    (total_s3),
+      .threshold_select_kept_keys_s3_o(kept_keys_s3),
+      .select_threshold_start_i       (osd_select_start_i.valid),
+      .select_threshold_k_i           (osd_select_start_i.k),
+      .threshold_select_key_o         (threshold_key),
+      .threshold_select_ties_o        (threshold_ties)
   );
 
   // pass control
@@ -223,7 +240,8 @@ module imb_osd_select
   always_ff @(posedge clk_i) begin
     walk_col_s1_q <= walk_col;
     for (int lane = 0; lane < Z_MAX; lane++) begin
-      key_s1_q[lane] <= key_of(post_select_word_i[lane]);
+      key_s1_q[lane] <=
+          key_of(core_osd_tap_valid_i ? core_osd_tap_word_i[lane] : post_select_word_i[lane]);
     end
   end
 
@@ -257,7 +275,7 @@ module imb_osd_select
 
   always_ff @(posedge clk_i) begin
     walk_col_s2_q <= walk_col_s1_q;
-    select_s2_q <= select_s1;
+    select_s2_q <= tap_s1_valid ? fresh_s1 : select_s1;
     key_s2_q <= key_s1_q;
   end
 
@@ -313,6 +331,8 @@ module imb_osd_select
   end
 
   // shift the packed records up to the first free slot
+  assign base_s3 = tap_s3_valid ? kept_s3 : record_count_q;
+
   always_comb begin
     packed_t [K_MAX-1:0] level;
     level = '0;
@@ -320,7 +340,7 @@ module imb_osd_select
       level[slot] = packed_s3_q[slot];
     end
     for (int stage = 0; stage < OSD_COUNT_W; stage++) begin
-      if (record_count_q[stage]) begin
+      if (base_s3[stage]) begin
         for (int slot = K_MAX - 1; slot >= 0; slot--) begin
           level[slot] = (slot >= (1 << stage)) ? level[slot-(1<<stage)] : '0;
         end
@@ -328,17 +348,21 @@ module imb_osd_select
     end
     shifted_s3 = level;
     for (int slot = 0; slot < K_MAX; slot++) begin
-      write_s3[slot] = walk_s3_valid_q
-                       && ((OSD_COUNT_W + 1)'(slot) >= (OSD_COUNT_W + 1)'(record_count_q))
+      write_s3[slot] = (walk_s3_valid_q || tap_s3_valid)
+                       && ((OSD_COUNT_W + 1)'(slot) >= (OSD_COUNT_W + 1)'(base_s3))
                        && ((OSD_COUNT_W + 1)'(slot)
-                           < (OSD_COUNT_W + 1)'(record_count_q) + (OSD_COUNT_W + 1)'(taken_s3_q));
+                           < (OSD_COUNT_W + 1)'(base_s3) + (OSD_COUNT_W + 1)'(taken_s3_q));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_count_q <= '0;
-    end else if (osd_select_start_i.valid) begin
+    end else if (core_osd_tap_clear_i) begin
+      record_count_q <= '0;
+    end else if (tap_s3_valid) begin
+      record_count_q <= total_s3;
+    end else if (pass_busy_q && (pass_age_q == AGE_W'(2))) begin
       record_count_q <= '0;
     end else if (walk_s3_valid_q) begin
       record_count_q <= record_count_q + taken_s3_q;
@@ -347,12 +371,20 @@ module imb_osd_select
 
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < K_MAX; slot++) begin
-      if (write_s3[slot]) begin
+      if (tap_s3_valid && (OSD_COUNT_W'(slot) < kept_s3)) begin
+        record_q[slot].key <= kept_keys_s3[slot];
+      end else if (write_s3[slot]) begin
         record_q[slot].col <= walk_col_s3_q;
         record_q[slot].lane <= shifted_s3[slot].lane;
         record_q[slot].key <= shifted_s3[slot].key;
         record_q[slot].logical <= shifted_s3[slot].logical;
       end
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      store_keys[slot] = record_q[slot].key;
     end
   end
 

@@ -6,8 +6,19 @@ module imb_osd_threshold
 
     input logic       core_osd_tap_clear_i,
     input logic       core_osd_tap_valid_i,
-    input post_word_t core_osd_tap_word_i,
     input lane_mask_t core_osd_lane_valid_i,
+
+    input  logic       [Z_MAX-1:0][OSD_KEY_W-1:0] select_threshold_key_s1_i,
+    output logic                                  threshold_select_tap_s1_o,
+    output lane_mask_t                            threshold_select_fresh_s1_o,
+    input  logic       [Z_MAX-1:0][OSD_KEY_W-1:0] select_threshold_key_s2_i,
+
+    input  logic [      K_MAX-1:0][OSD_KEY_W-1:0] select_threshold_store_i,
+    input  logic [OSD_COUNT_W-1:0]                select_threshold_store_count_i,
+    output logic                                  threshold_select_tap_s3_o,
+    output logic [OSD_COUNT_W-1:0]                threshold_select_kept_s3_o,
+    output logic [OSD_COUNT_W-1:0]                threshold_select_total_s3_o,
+    output logic [      K_MAX-1:0][OSD_KEY_W-1:0] threshold_select_kept_keys_s3_o,
 
     input logic               select_threshold_start_i,
     input logic [OSD_K_W-1:0] select_threshold_k_i,
@@ -24,31 +35,19 @@ module imb_osd_threshold
   localparam int unsigned COUNT_W = OSD_K_W;
   localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int unsigned STORE_SKIP_W = (K_MAX > 1) ? $clog2(K_MAX) : 1;
-  localparam int unsigned ARRIVALS = (Z_MAX < K_MAX) ? Z_MAX : K_MAX;
 
   typedef logic [OSD_KEY_W-1:0] key_t;
   typedef logic [BIN_W:0] bin_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [Z_W-1:0] lane_count_t;
-  typedef lane_count_t [Z_MAX-1:0] lane_prefix_t;
   typedef logic [OSD_COUNT_W-1:0] store_count_t;
   typedef store_count_t [K_MAX-1:0] store_prefix_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [LANE_W-1:0] skip;
-    key_t key;
-  } lane_move_t;
 
   typedef struct packed {
     logic valid;
     logic [STORE_SKIP_W-1:0] skip;
     key_t key;
   } store_move_t;
-
-  function automatic key_t key_of(input post_t value);
-    return value[POST_W-1] ? OSD_KEY_W'(-value) : OSD_KEY_W'(value);
-  endfunction
 
   function automatic count_t saturated(input logic [COUNT_W:0] sum);
     return sum[COUNT_W] ? count_t'(COUNT_MAX) : sum[COUNT_W-1:0];
@@ -70,21 +69,6 @@ module imb_osd_threshold
     return level[0];
   endfunction
 
-  function automatic lane_prefix_t lane_prefix(input lane_mask_t bits);
-    lane_prefix_t counts;
-    for (int lane = 0; lane < Z_MAX; lane++) begin
-      counts[lane] = Z_W'(bits[lane]);
-    end
-    for (int span = 1; span < Z_MAX; span = span * 2) begin
-      for (int lane = 0; lane < Z_MAX; lane++) begin
-        if ((lane / span) % 2 == 1) begin
-          counts[lane] = counts[lane] + counts[(lane/span)*span-1];
-        end
-      end
-    end
-    return counts;
-  endfunction
-
   function automatic store_prefix_t store_prefix(input logic [K_MAX-1:0] bits);
     store_prefix_t counts;
     for (int slot = 0; slot < K_MAX; slot++) begin
@@ -100,26 +84,29 @@ module imb_osd_threshold
     return counts;
   endfunction
 
-  // s1: tapped keys
+  // s1: coarse counters
   logic                       tap_s1_valid_q;
-  key_t         [  Z_MAX-1:0] tap_key_s1_q;
-  lane_mask_t                 tap_active_s1_q;
+  lane_mask_t                 active_s1_q;
   count_t       [   BINS-1:0] coarse_q;
   count_t       [   BINS-1:0] coarse_next;
   bin_t                       crossing_next;
   store_count_t               kept_next;
   store_count_t               total_next;
 
-  // s2: key store and fine counters of the crossing bin
+  // s2: fine counts of the tapped word
   logic                       tap_s2_valid_q;
-  key_t         [  Z_MAX-1:0] tap_key_s2_q;
-  lane_mask_t                 tap_active_s2_q;
+  lane_mask_t                 active_s2_q;
   bin_t                       crossing_s2_q;
-  key_t         [  K_MAX-1:0] store_q;
-  store_count_t               store_count_q;
-  key_t         [  K_MAX-1:0] store_next;
   store_count_t               kept_s2_q;
   store_count_t               total_s2_q;
+  lane_count_t  [  FINES-1:0] arrived_s2;
+
+  // s3: key store and fine counters of the crossing bin
+  logic                       tap_s3_valid_q;
+  bin_t                       crossing_s3_q;
+  store_count_t               kept_s3_q;
+  store_count_t               total_s3_q;
+  lane_count_t  [  FINES-1:0] arrived_s3_q;
   bin_t                       fine_bin_q;
   count_t       [  FINES-1:0] fine_q;
   count_t       [  FINES-1:0] fine_next;
@@ -133,25 +120,25 @@ module imb_osd_threshold
   bin_t                       start_bin;
   count_t                     start_base;
 
+  // a new confidence pass drops tapped words still in flight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tap_s1_valid_q <= 1'b0;
       tap_s2_valid_q <= 1'b0;
+      tap_s3_valid_q <= 1'b0;
     end else begin
       tap_s1_valid_q <= core_osd_tap_valid_i;
       tap_s2_valid_q <= tap_s1_valid_q && !core_osd_tap_clear_i;
+      tap_s3_valid_q <= tap_s2_valid_q && !core_osd_tap_clear_i;
     end
   end
 
-  // tap data loads every cycle without an enable; the valid bits qualify it
   always_ff @(posedge clk_i) begin
-    tap_active_s1_q <= core_osd_lane_valid_i;
-    for (int lane = 0; lane < Z_MAX; lane++) begin
-      tap_key_s1_q[lane] <= key_of(core_osd_tap_word_i[lane]);
-    end
-    tap_active_s2_q <= tap_active_s1_q;
-    tap_key_s2_q <= tap_key_s1_q;
+    active_s1_q <= core_osd_lane_valid_i;
+    active_s2_q <= active_s1_q;
   end
+
+  assign threshold_select_tap_s1_o = tap_s1_valid_q;
 
   // coarse counters, and the least bin that holds K_MAX keys
   always_comb begin
@@ -159,7 +146,8 @@ module imb_osd_threshold
     for (int bin = BINS - 1; bin >= 0; bin--) begin
       lane_mask_t at_most;
       for (int lane = 0; lane < Z_MAX; lane++) begin
-        at_most[lane] = tap_active_s1_q[lane] && (bin_t'(tap_key_s1_q[lane][OSD_KEY_W-1:FINE_W]) <= bin_t'(bin));
+        at_most[lane] = active_s1_q[lane]
+                        && (bin_t'(select_threshold_key_s1_i[lane][OSD_KEY_W-1:FINE_W]) <= bin_t'(bin));
       end
       coarse_next[bin] =
           saturated((COUNT_W + 1)'(coarse_q[bin]) + (COUNT_W + 1)'(lane_total(at_most)));
@@ -174,6 +162,10 @@ module imb_osd_threshold
         kept_next  = OSD_COUNT_W'(coarse_q[bin-1]);
         total_next = OSD_COUNT_W'(coarse_next[bin-1]);
       end
+    end
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      threshold_select_fresh_s1_o[lane] = active_s1_q[lane]
+          && (bin_t'(select_threshold_key_s1_i[lane][OSD_KEY_W-1:FINE_W]) < crossing_next);
     end
   end
 
@@ -196,31 +188,53 @@ module imb_osd_threshold
     end
   end
 
-  // Keys below the crossing bin are fewer than K_MAX and are kept as they are, so the fine
-  // counters of a lower bin can be rebuilt when the crossing moves down to it. The coarse
-  // counters already give how many keys stay and how many the store holds afterwards.
+  // tapped keys in the crossing bin, at or below each fine value
+  always_comb begin
+    for (int fine = 0; fine < FINES; fine++) begin
+      lane_mask_t matched;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        matched[lane] = active_s2_q[lane]
+                        && (bin_t'(select_threshold_key_s2_i[lane][OSD_KEY_W-1:FINE_W]) == crossing_s2_q)
+                        && (select_threshold_key_s2_i[lane][FINE_W-1:0] <= FINE_W'(fine));
+      end
+      arrived_s2[fine] = lane_total(matched);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crossing_s3_q <= bin_t'(BINS);
+      kept_s3_q <= '0;
+      total_s3_q <= '0;
+    end else if (tap_s2_valid_q) begin
+      crossing_s3_q <= crossing_s2_q;
+      kept_s3_q <= kept_s2_q;
+      total_s3_q <= total_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    arrived_s3_q <= arrived_s2;
+  end
+
+  // Keys below the crossing bin are fewer than K_MAX. They are kept in the record buffer, which
+  // is idle outside the pass, so the fine counters of a lower bin can be rebuilt when the
+  // crossing moves down to it. The coarse counters give how many keys stay and how many the
+  // store holds afterwards, and the new keys are appended by the compaction of the second walk.
   always_comb begin
     store_move_t [K_MAX-1:0] kept;
-    lane_move_t [Z_MAX-1:0] arrived;
-    key_t [K_MAX-1:0] appended;
     logic [K_MAX-1:0] live;
-    lane_mask_t fresh;
     store_prefix_t live_skip;
-    lane_prefix_t fresh_skip;
 
     for (int slot = 0; slot < K_MAX; slot++) begin
-      live[slot] = (OSD_COUNT_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) < crossing_s2_q);
+      live[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_count_i)
+                   && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) < crossing_s3_q);
     end
-    for (int lane = 0; lane < Z_MAX; lane++) begin
-      fresh[lane] = tap_active_s2_q[lane] && (bin_t'(tap_key_s2_q[lane][OSD_KEY_W-1:FINE_W]) < crossing_s2_q);
-    end
-    live_skip  = store_prefix(~live);
-    fresh_skip = lane_prefix(~fresh);
-
+    live_skip = store_prefix(~live);
     for (int slot = 0; slot < K_MAX; slot++) begin
       kept[slot].valid = live[slot];
       kept[slot].skip  = STORE_SKIP_W'(live_skip[slot]);
-      kept[slot].key   = store_q[slot];
+      kept[slot].key   = select_threshold_store_i[slot];
     end
     for (int stage = 0; stage < STORE_SKIP_W; stage++) begin
       store_move_t [K_MAX-1:0] next;
@@ -237,86 +251,50 @@ module imb_osd_threshold
       end
       kept = next;
     end
-
-    for (int lane = 0; lane < Z_MAX; lane++) begin
-      arrived[lane].valid = fresh[lane];
-      arrived[lane].skip  = LANE_W'(fresh_skip[lane]);
-      arrived[lane].key   = tap_key_s2_q[lane];
-    end
-    for (int stage = 0; stage < LANE_W; stage++) begin
-      lane_move_t [Z_MAX-1:0] next;
-      for (int lane = 0; lane < Z_MAX; lane++) begin
-        next[lane] = '0;
-        if (lane + (1 << stage) < Z_MAX) begin
-          if (arrived[lane+(1<<stage)].valid && arrived[lane+(1<<stage)].skip[stage]) begin
-            next[lane] = arrived[lane+(1<<stage)];
-          end
-        end
-        if (arrived[lane].valid && !arrived[lane].skip[stage]) begin
-          next[lane] = arrived[lane];
-        end
-      end
-      arrived = next;
-    end
-
-    // new keys go behind the kept ones
-    appended = '0;
-    for (int slot = 0; slot < ARRIVALS; slot++) begin
-      appended[slot] = arrived[slot].key;
-    end
-    for (int stage = 0; stage < OSD_COUNT_W; stage++) begin
-      if (kept_s2_q[stage]) begin
-        for (int slot = K_MAX - 1; slot >= 0; slot--) begin
-          appended[slot] = (slot >= (1 << stage)) ? appended[slot-(1<<stage)] : '0;
-        end
-      end
-    end
     for (int slot = 0; slot < K_MAX; slot++) begin
-      store_next[slot] = (OSD_COUNT_W'(slot) < kept_s2_q) ? kept[slot].key : appended[slot];
+      threshold_select_kept_keys_s3_o[slot] = kept[slot].key;
     end
   end
 
+  assign threshold_select_tap_s3_o = tap_s3_valid_q;
+  assign threshold_select_kept_s3_o = kept_s3_q;
+  assign threshold_select_total_s3_o = total_s3_q;
+
   // fine counters; the store also serves the threshold search, which never meets a tap
-  assign store_bin = tap_s2_valid_q ? crossing_s2_q : search_bin_q;
+  assign store_bin = tap_s3_valid_q ? crossing_s3_q : search_bin_q;
 
   always_comb begin
     for (int fine = 0; fine < FINES; fine++) begin
-      lane_mask_t matched;
       logic [K_MAX-1:0] stored;
       store_prefix_t stored_prefix;
       count_t previous;
+      logic [COUNT_W:0] arrived;
       for (int slot = 0; slot < K_MAX; slot++) begin
-        stored[slot] = (OSD_COUNT_W'(slot) < store_count_q) && (bin_t'(store_q[slot][OSD_KEY_W-1:FINE_W]) == store_bin) &&
-            (store_q[slot][FINE_W-1:0] <= FINE_W'(fine));
+        stored[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_count_i)
+                       && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) == store_bin)
+                       && (select_threshold_store_i[slot][FINE_W-1:0] <= FINE_W'(fine));
       end
       stored_prefix = store_prefix(stored);
       store_fine[fine] = count_t'(stored_prefix[K_MAX-1]);
-      for (int lane = 0; lane < Z_MAX; lane++) begin
-        matched[lane] = tap_active_s2_q[lane] && (bin_t'(tap_key_s2_q[lane][OSD_KEY_W-1:FINE_W]) == crossing_s2_q) &&
-            (tap_key_s2_q[lane][FINE_W-1:0] <= FINE_W'(fine));
-      end
-      previous = (crossing_s2_q == fine_bin_q) ? fine_q[fine] : store_fine[fine];
-      fine_next[fine] = saturated((COUNT_W + 1)'(previous) + (COUNT_W + 1)'(lane_total(matched)));
+      previous = (crossing_s3_q == fine_bin_q) ? fine_q[fine] : store_fine[fine];
+      arrived = (COUNT_W + 1)'(arrived_s3_q[fine]);
+      fine_next[fine] = saturated((COUNT_W + 1)'(previous) + arrived);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_count_q <= '0;
       fine_bin_q <= bin_t'(BINS);
     end else if (core_osd_tap_clear_i) begin
-      store_count_q <= '0;
       fine_bin_q <= bin_t'(BINS);
-    end else if (tap_s2_valid_q) begin
-      store_count_q <= total_s2_q;
-      fine_bin_q <= crossing_s2_q;
+    end else if (tap_s3_valid_q) begin
+      fine_bin_q <= crossing_s3_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tap_s2_valid_q) begin
-      store_q <= store_next;
-      fine_q  <= fine_next;
+    if (tap_s3_valid_q) begin
+      fine_q <= fine_next;
     end
   end
 
