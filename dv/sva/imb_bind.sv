@@ -58,10 +58,7 @@ bind imb_posterior imb_posterior_sva u_posterior_sva (.*);
 bind imb_shifter_net imb_shifter_net_sva u_shifter_net_sva (.*);
 bind imb_cn_array imb_cn_array_sva u_cn_array_sva (.*);
 bind imb_confidence imb_confidence_sva u_confidence_sva (.*);
-bind imb_osd_select imb_osd_select_sva u_osd_select_sva (
-  .*,
-  .threshold_store_count_q(u_threshold.store_count_q)
-);
+bind imb_osd_select imb_osd_select_sva u_osd_select_sva (.*);
 bind imb_decision imb_decision_sva u_decision_sva (.*);
 bind imb_stats imb_stats_sva u_stats_sva (.*);
 bind imb_fifo imb_fifo_sva #(

@@ -11,8 +11,7 @@ module imb_osd_select_sva
     input logic       [      COL_W-1:0] select_post_col_o,
     input table_req_t                   select_store_support_req_o,
     input osd_group_t                   select_build_group_o,
-    input logic       [OSD_COUNT_W-1:0] record_count_q,
-    input logic       [OSD_COUNT_W-1:0] threshold_store_count_q
+    input logic       [OSD_COUNT_W-1:0] record_count_q
 );
 
   localparam int unsigned AGE_W = NB_W + 4;
@@ -205,17 +204,23 @@ module imb_osd_select_sva
     |-> (COUNT_W'(pass_listed_q) == ((COUNT_W'(pass_q.k) < frame_columns) ? COUNT_W'(pass_q.k)
                                                                           : frame_columns)));
 
-  // the key store holds only keys below the bin in which K_MAX keys are reached
+  // between taps the record buffer holds the key store: keys below the bin of the K_MAX-th key
   a_store_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    threshold_store_count_q < OSD_COUNT_W'(K_MAX));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      core_osd_tap_valid_i
+  ) || $past(
+      core_osd_tap_valid_i, 2
+  ) || $past(
+      core_osd_tap_valid_i, 3
+  ) |-> record_count_q < OSD_COUNT_W'(K_MAX));
 
   a_records_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_count_q <= OSD_COUNT_W'(K_MAX));
 
   c_store_nearly_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    threshold_store_count_q == OSD_COUNT_W'(K_MAX - 1));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      core_osd_tap_valid_i, 3
+  ) && (record_count_q == OSD_COUNT_W'(K_MAX - 1)));
 
   c_ties_at_boundary :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
