@@ -28,7 +28,7 @@ module imb_osd_threshold
 );
 
   // keys split into a coarse bin and a fine value within it
-  localparam int unsigned BIN_W = 3;
+  localparam int unsigned BIN_W = 4;
   localparam int unsigned FINE_W = OSD_KEY_W - BIN_W;
   localparam int unsigned BINS = 1 << BIN_W;
   localparam int unsigned FINES = 1 << FINE_W;
