@@ -104,7 +104,7 @@ module imb_osd_select
   logic                                         walk_issue;
   logic         [      COL_W-1:0]               walk_col;
 
-  // s1: keys and support row, lane selection
+  // s1: keys and lane selection
   logic                                         walk_s1_valid_q;
   logic         [      COL_W-1:0]               walk_col_s1_q;
   key_t         [      Z_MAX-1:0]               key_s1_q;
@@ -355,6 +355,8 @@ module imb_osd_select
     end
   end
 
+  // Between passes the buffer holds the key store of the first walk. The threshold search
+  // reads it in cycle 1, so the pass empties the buffer in cycle 2.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_count_q <= '0;
