@@ -24,6 +24,7 @@ module imb_osd_select_sva
   } order_t;
 
   logic                       tap_open_q;
+  logic       [          2:0] tap_history_q;
   logic       [    COL_W-1:0] tap_col_q;
   logic                       pass_open_q;
   logic       [    AGE_W-1:0] pass_age_q;
@@ -59,12 +60,21 @@ module imb_osd_select_sva
     core_osd_tap_valid_i && !core_osd_tap_clear_i
     |-> tap_open_q && (core_osd_tap_col_i == tap_col_q + 1'b1));
 
-  // the counters take the last tapped word one cycle after its tap
+  // the key store takes the last tapped word three cycles after its tap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_history_q <= '0;
+    end else begin
+      tap_history_q <= {tap_history_q[1:0], core_osd_tap_valid_i};
+    end
+  end
+
   a_start_after_tap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    osd_select_start_i.valid |-> !core_osd_tap_valid_i && !$past(
-      core_osd_tap_valid_i
-  ));
+    osd_select_start_i.valid |-> !core_osd_tap_valid_i && (tap_history_q[1:0] == '0));
+
+  a_tap_outside_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_osd_tap_valid_i |-> !pass_open_q);
 
   a_start_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -204,23 +214,17 @@ module imb_osd_select_sva
     |-> (COUNT_W'(pass_listed_q) == ((COUNT_W'(pass_q.k) < frame_columns) ? COUNT_W'(pass_q.k)
                                                                           : frame_columns)));
 
-  // between taps the record buffer holds the key store: keys below the bin of the K_MAX-th key
+  // after a tap the record buffer holds the key store, whose keys lie below the K_MAX-th key
   a_store_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      core_osd_tap_valid_i
-  ) || $past(
-      core_osd_tap_valid_i, 2
-  ) || $past(
-      core_osd_tap_valid_i, 3
-  ) |-> record_count_q < OSD_COUNT_W'(K_MAX));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tap_history_q != '0) |-> record_count_q < OSD_COUNT_W'(K_MAX));
 
   a_records_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_count_q <= OSD_COUNT_W'(K_MAX));
 
   c_store_nearly_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      core_osd_tap_valid_i, 3
-  ) && (record_count_q == OSD_COUNT_W'(K_MAX - 1)));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tap_history_q[2] && (record_count_q == OSD_COUNT_W'(K_MAX - 1)));
 
   c_ties_at_boundary :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
