@@ -44,7 +44,7 @@ module imb_osd_rank
     end
   end
 
-  // list positions: smaller keys, and equal keys placed earlier in the buffer
+  // a list position counts the smaller keys and the equal keys placed earlier in the buffer
   always_comb begin
     for (int slot = 0; slot < K_MAX; slot++) begin
       logic [K_MAX-1:0] ahead;
