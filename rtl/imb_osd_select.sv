@@ -290,7 +290,8 @@ module imb_osd_select
     end
   end
 
-  // compact the selected lanes; each moves down by the unselected lanes below it
+  // Compact the selected lanes, each moving down by the unselected lanes below it. A lane
+  // that moves on leaves its data behind with the valid bit clear, so every step is a plain mux.
   always_comb begin
     moving_t [Z_MAX-1:0] level;
     skip_prefix_s2 = lane_prefix(~select_s2_q);
@@ -305,14 +306,12 @@ module imb_osd_select
     for (int stage = 0; stage < LANE_W; stage++) begin
       moving_t [Z_MAX-1:0] next;
       for (int lane = 0; lane < Z_MAX; lane++) begin
-        next[lane] = '0;
+        next[lane] = level[lane];
+        next[lane].valid = level[lane].valid && !level[lane].skip[stage];
         if (lane + (1 << stage) < Z_MAX) begin
           if (level[lane+(1<<stage)].valid && level[lane+(1<<stage)].skip[stage]) begin
             next[lane] = level[lane+(1<<stage)];
           end
-        end
-        if (level[lane].valid && !level[lane].skip[stage]) begin
-          next[lane] = level[lane];
         end
       end
       level = next;
@@ -330,7 +329,8 @@ module imb_osd_select
     end
   end
 
-  // shift the packed records up to the first free slot
+  // shift the packed records up to the first free slot; slots below it keep stale data and
+  // are not written
   assign base_s3 = tap_s3_valid ? kept_s3 : record_count_q;
 
   always_comb begin
@@ -341,8 +341,8 @@ module imb_osd_select
     end
     for (int stage = 0; stage < OSD_COUNT_W; stage++) begin
       if (base_s3[stage]) begin
-        for (int slot = K_MAX - 1; slot >= 0; slot--) begin
-          level[slot] = (slot >= (1 << stage)) ? level[slot-(1<<stage)] : '0;
+        for (int slot = K_MAX - 1; slot >= (1 << stage); slot--) begin
+          level[slot] = level[slot-(1<<stage)];
         end
       end
     end

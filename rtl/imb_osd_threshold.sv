@@ -239,14 +239,12 @@ module imb_osd_threshold
     for (int stage = 0; stage < STORE_SKIP_W; stage++) begin
       store_move_t [K_MAX-1:0] next;
       for (int slot = 0; slot < K_MAX; slot++) begin
-        next[slot] = '0;
+        next[slot] = kept[slot];
+        next[slot].valid = kept[slot].valid && !kept[slot].skip[stage];
         if (slot + (1 << stage) < K_MAX) begin
           if (kept[slot+(1<<stage)].valid && kept[slot+(1<<stage)].skip[stage]) begin
             next[slot] = kept[slot+(1<<stage)];
           end
-        end
-        if (kept[slot].valid && !kept[slot].skip[stage]) begin
-          next[slot] = kept[slot];
         end
       end
       kept = next;
