@@ -25,6 +25,7 @@ module imb_osd_select_sva
 
   logic                       tap_open_q;
   logic       [          2:0] tap_history_q;
+  logic                       walk_fresh_q;
   logic       [    COL_W-1:0] tap_col_q;
   logic                       pass_open_q;
   logic       [    AGE_W-1:0] pass_age_q;
@@ -72,6 +73,21 @@ module imb_osd_select_sva
   a_start_after_tap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     osd_select_start_i.valid |-> !core_osd_tap_valid_i && (tap_history_q[1:0] == '0));
+
+  // a pass overwrites the key store, so every start needs a first walk of its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_fresh_q <= 1'b0;
+    end else if (core_osd_tap_clear_i) begin
+      walk_fresh_q <= 1'b1;
+    end else if (osd_select_start_i.valid) begin
+      walk_fresh_q <= 1'b0;
+    end
+  end
+
+  a_start_after_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_select_start_i.valid |-> walk_fresh_q);
 
   a_tap_outside_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_osd_tap_valid_i |-> !pass_open_q);
