@@ -1,20 +1,17 @@
 module imb_osd_select_sva
   import imb_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           core_osd_tap_clear_i,
-    input logic                           core_osd_tap_valid_i,
-    input logic       [        COL_W-1:0] core_osd_tap_col_i,
-    input post_word_t                     core_osd_tap_word_i,
-    input lane_mask_t                     core_osd_lane_valid_i,
-    input osd_start_t                     osd_select_start_i,
-    input logic                           osd_select_abort_i,
-    input logic       [        COL_W-1:0] select_post_col_o,
-    input post_word_t                     post_select_word_i,
-    input table_req_t                     select_store_support_req_o,
-    input logic       [SUPPORT_ROW_W-1:0] store_select_support_rdata_i,
-    input osd_group_t                     select_build_group_o
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         core_osd_tap_clear_i,
+    input logic                         core_osd_tap_valid_i,
+    input logic       [      COL_W-1:0] core_osd_tap_col_i,
+    input osd_start_t                   osd_select_start_i,
+    input logic                         osd_select_abort_i,
+    input logic       [      COL_W-1:0] select_post_col_o,
+    input table_req_t                   select_store_support_req_o,
+    input osd_group_t                   select_build_group_o,
+    input logic       [OSD_COUNT_W-1:0] record_count_q
 );
 
   localparam int unsigned AGE_W = NB_W + 4;
@@ -27,6 +24,8 @@ module imb_osd_select_sva
   } order_t;
 
   logic                       tap_open_q;
+  logic       [          2:0] tap_history_q;
+  logic                       walk_fresh_q;
   logic       [    COL_W-1:0] tap_col_q;
   logic                       pass_open_q;
   logic       [    AGE_W-1:0] pass_age_q;
@@ -62,12 +61,36 @@ module imb_osd_select_sva
     core_osd_tap_valid_i && !core_osd_tap_clear_i
     |-> tap_open_q && (core_osd_tap_col_i == tap_col_q + 1'b1));
 
-  // the counters take the last tapped word one cycle after its tap
+  // the key store takes the last tapped word three cycles after its tap
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tap_history_q <= '0;
+    end else begin
+      tap_history_q <= {tap_history_q[1:0], core_osd_tap_valid_i};
+    end
+  end
+
   a_start_after_tap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    osd_select_start_i.valid |-> !core_osd_tap_valid_i && !$past(
-      core_osd_tap_valid_i
-  ));
+    osd_select_start_i.valid |-> !core_osd_tap_valid_i && (tap_history_q[1:0] == '0));
+
+  // a pass overwrites the key store, so every start needs a first walk of its own
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_fresh_q <= 1'b0;
+    end else if (core_osd_tap_clear_i) begin
+      walk_fresh_q <= 1'b1;
+    end else if (osd_select_start_i.valid) begin
+      walk_fresh_q <= 1'b0;
+    end
+  end
+
+  a_start_after_walk :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_select_start_i.valid |-> walk_fresh_q);
+
+  a_tap_outside_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_osd_tap_valid_i |-> !pass_open_q);
 
   a_start_fields :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -108,7 +131,7 @@ module imb_osd_select_sva
   always_comb begin
     frame_columns = COUNT_W'(pass_q.nb) * COUNT_W'(pass_q.z);
     group_first = AGE_W'(pass_q.nb) + AGE_W'(GROUP_AGE);
-    group_total = AGE_W'((pass_q.k + OSD_K_W'(OSD_GROUP - 1)) / OSD_GROUP);
+    group_total = AGE_W'(OSD_K_W'(pass_q.k + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP));
     group_due = pass_open_q && (pass_age_q >= group_first) && (pass_age_q < group_first + group_total);
     group_index = pass_age_q - group_first;
     for (int position = 0; position < OSD_GROUP; position++) begin
@@ -121,17 +144,22 @@ module imb_osd_select_sva
     end
   end
 
-  // second walk
-  a_walk_columns :
+  // second walk: posterior words in cycles 1 to nb, support rows requested one cycle later
+  a_walk_posteriors :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    select_store_support_req_o.valid
-    == (pass_open_q && !osd_select_start_i.valid && (pass_age_q <= AGE_W'(pass_q.nb))));
+    pass_open_q && !osd_select_start_i.valid && (pass_age_q <= AGE_W'(pass_q.nb))
+    |-> (select_post_col_o == COL_W'(pass_age_q - 1'b1)));
 
-  a_walk_request :
+  a_walk_support :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     select_store_support_req_o.valid
-    |-> (select_store_support_req_o.col == COL_W'(pass_age_q - 1'b1))
-        && (select_post_col_o == select_store_support_req_o.col)
+    == (pass_open_q && !osd_select_start_i.valid && (pass_age_q >= AGE_W'(2))
+        && (pass_age_q <= AGE_W'(pass_q.nb) + 1'b1)));
+
+  a_walk_support_column :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    select_store_support_req_o.valid
+    |-> (select_store_support_req_o.col == COL_W'(pass_age_q - AGE_W'(2)))
         && (select_store_support_req_o.bank == pass_q.bank));
 
   // candidate groups
@@ -201,6 +229,18 @@ module imb_osd_select_sva
     && (pass_age_q == group_first + group_total)
     |-> (COUNT_W'(pass_listed_q) == ((COUNT_W'(pass_q.k) < frame_columns) ? COUNT_W'(pass_q.k)
                                                                           : frame_columns)));
+
+  // after a tap the record buffer holds the key store, whose keys lie below the K_MAX-th key
+  a_store_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (tap_history_q != '0) |-> record_count_q < OSD_COUNT_W'(K_MAX));
+
+  a_records_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_count_q <= OSD_COUNT_W'(K_MAX));
+
+  c_store_nearly_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    tap_history_q[2] && (record_count_q == OSD_COUNT_W'(K_MAX - 1)));
 
   c_ties_at_boundary :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
