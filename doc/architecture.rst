@@ -359,7 +359,7 @@ when OSD succeeds, and its combination vector is x0.
 
 The row-compacted form of the plan (only the at most 6 K checks that the candidates touch) is not used. Mapping a
 check to its compacted row at 8 candidates a cycle needs 48 lookups of a 512-entry row map a cycle, which is larger
-than the 224 x 49 flops it saves. Checks that no candidate touches simply never become pivots, and a residual bit
+than the flops it saves. Checks that no candidate touches simply never become pivots, and a residual bit
 left there fails OSD at the end like any other.
 
 Sweep and result

@@ -237,7 +237,7 @@ it. Test names are those of the top-level testbench (``make test``) unless state
        sweep at 436, so the deadline expires in the sweep and every OSD frame is a timeout reject.
      - high
      - The first walk taps the confidence pass, loading takes 8 candidates a cycle, the elimination one cycle a
-       candidate and the sweep's solutions are evaluated side by side. K_MAX is 48 and the specification publishes
+       candidate and the sweep's solutions are evaluated side by side. K_MAX is 32 (see P5) and the specification publishes
        O(b) = 16 + NB + K + 2 ceil(K / 8) with the largest K per cap. Settings past the deadline time out as
        specified.
      - ``osd_latency`` (full size, cap 32, K 32, L 4, every frame through OSD), ``osd_deadline_setting``
@@ -267,8 +267,9 @@ it. Test names are those of the top-level testbench (``make test``) unless state
      - A plain 512 x 65 elimination matrix, a 64-slot placement network, a 128-bin histogram walk and the gathers come
        to about 400,000 cells, 37% more than the block.
      - medium
-     - K_MAX 48, the unit synthesized at full size as soon as it exists and reworked if it passes a quarter of the
-       block's cells. The elimination is kept in column form over all 512 checks, because the row map of the
+     - The unit is synthesized at full size as soon as it exists and reworked if it passes a quarter of the block's
+       cells. At K_MAX 48 it came to 355,643 cells, a third of the block, with the elimination at about 39%, so
+       K_MAX is 32 at full size, which still covers the target setting K = 32. The elimination is kept in column form over all 512 checks, because the row map of the
        compacted form costs more than the flops it saves (architecture manual).
      - ``make synth SYNTH_TOP=imb_osd`` (cells of the unit), ``make synth``
    * - Q1

@@ -65,7 +65,7 @@ truncated.
      - 4
      - decoder pipeline depth
    * - ``K_MAX``
-     - 48
+     - 32
      - 16
      - 6
      - largest OSD candidate count K
@@ -591,7 +591,7 @@ zero at every other non-pivot. The sweep evaluates the solutions in this order:
    pairs with b >= L'.
 
 The cost of a solution x is the sum of the keys of the candidates at the positions where x is 1 (0 to 8,191 with the
-13-bit cost of the registers; it cannot exceed 48 x 127). The solution of least cost wins, and of equal costs the one
+13-bit cost of the registers; it cannot exceed K_MAX x 127). The solution of least cost wins, and of equal costs the one
 evaluated first. The winner x* solves the frame: its error estimate is the hard decision e XOR x* over the candidate
 columns.
 
@@ -645,27 +645,25 @@ Every decision of such a bank is then within J_OSD(b) cycles of its last beat un
 is at most DEADLINE(b). At full size (MB 8, NB 24, Z 64) with a cap of 32, K = 32 gives O(b) = 80 and J_OSD(b) =
 420, within the reset DEADLINE of 432, and the sliding window time T_OSD(b) = 432 fits C = 7 rounds of 64 cycles.
 
-.. list-table:: Largest K at full size (NB 24), reset DEADLINE of 432, window mode
+.. list-table:: Largest K at full size (NB 24), reset DEADLINE of 432, one round every 64 cycles in sliding mode
    :header-rows: 1
 
-   * - iteration cap
-     - 32
-     - 31 or less
-   * - largest K
+   * - Setting
+     - K allowed by the timing
+     - largest K
+   * - window mode, cap 32
      - 40
-     - 48
-
-.. list-table:: Largest K at full size in sliding mode (BPR 1, W 8), cap 32, one round every 64 cycles
-   :header-rows: 1
-
-   * - C
-     - 6 or less
-     - 7
-   * - largest K
+     - 32 (K_MAX)
+   * - window mode, cap 31 or less
+     - 48 or more
+     - 32 (K_MAX)
+   * - sliding mode, BPR 1, W 8, cap 32, C = 7
+     - 40 (44 by the window time alone, 40 by the final window's deadline)
+     - 32 (K_MAX)
+   * - sliding mode, BPR 1, W 8, cap 32, C of 6 or less
      - none
-     - 40
+     - none
 
-At C = 7 the window time allows K = 44, but the final window must also meet the reset DEADLINE, which allows 40.
 With settings whose J_OSD(b) exceeds DEADLINE(b), OSD frames can reach their deadline during OSD and are then decided
 as timeouts, as any job that runs past its deadline is. The commit check does not refuse such settings. In sliding
 mode a middle window has no deadline, and a window time longer than C rounds causes overruns.

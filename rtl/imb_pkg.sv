@@ -29,7 +29,7 @@ package imb_pkg;
 `elsif IMB_LAYOUT
   localparam int unsigned K_MAX = 16;
 `else
-  localparam int unsigned K_MAX = 48;
+  localparam int unsigned K_MAX = 32;
 `endif
   localparam int unsigned OSD_ORDER_MAX = 4;
   localparam int unsigned OSD_SOLUTIONS = 1 + OSD_ORDER_MAX + OSD_ORDER_MAX * (OSD_ORDER_MAX - 1) / 2;
