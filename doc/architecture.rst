@@ -332,18 +332,22 @@ the result back to the core's token path. Its four stages are separate modules.
 Selection
 ~~~~~~~~~
 
-The first walk takes the posterior words that the confidence pass reads, one block-column a cycle. For every key
-value t from 0 to 127 it counts the active columns with key at most t, saturating at 63. The threshold key t* is the
-least t whose count reaches K, and the number of admitted ties is K minus the count at t* - 1. When fewer than K
-columns are active every column is admitted.
+The first walk takes the posterior words that the confidence pass reads, one block-column a cycle. It counts the
+active columns in 16 coarse bins of 8 keys. In the bin in which the count reaches K_MAX it keeps exact counters per
+key, and the keys below that bin, of which there are fewer than K_MAX, go to a store that reuses the idle record
+buffer and the second walk's compaction. In cycles 0 and 1 of the pass the threshold key t* is found, the least key
+whose count of columns at or below it reaches K, with the number of admitted ties, K minus the count below t*. When
+fewer than K columns are active every column is admitted. OSD must start at least 2 cycles after the last tapped
+word and only after a confidence pass of its own frame, because the pass overwrites the key store. The decoder core
+starts it 4 cycles after the last read at the earliest.
 
-The second walk reads the posteriors through the confidence port and the support table through the confidence unit's
-table port, both idle by then, one block-column a cycle in column order. A lane is selected when its key is below t*,
-or equals t* and fewer than the admitted ties have been seen in earlier lanes and columns. The selected lanes of a
-word are compacted in lane order and appended to a buffer of K_MAX records in column order. When the walk ends every
-record's list position is its count of records with a smaller key, or an equal key and an earlier place in the
-buffer. Groups of 8 list positions are then issued, one a cycle, each position taking its record by a one-hot
-compare of positions.
+The second walk reads the posteriors through the confidence port in cycles 1 to NB and the support table through the
+confidence unit's table port in cycles 2 to NB + 1, both idle by then, one block-column a cycle in column order. A
+lane is selected when its key is below t*, or equals t* and fewer than the admitted ties have been seen in earlier
+lanes and columns. The selected lanes of a word are compacted in lane order and appended to a buffer of K_MAX
+records in column order. In cycles NB + 3 and NB + 4 every record's list position is found by comparing its key and
+buffer place with every other record's. Groups of 8 list positions are then issued, one a cycle, each position
+taking its record by a one-hot compare of positions.
 
 Column builder and elimination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -381,10 +385,11 @@ Cycle 0 is the cycle of the start. Q = ceil(K / 8).
 
    * - Cycles
      - Step
-   * - 0
+   * - 0 to 1
      - threshold key and admitted ties from the first walk's counters
    * - 1 to NB + 5
-     - second walk, compaction and list positions
+     - second walk (posteriors in cycles 1 to NB, support rows requested in 2 to NB + 1), compaction and list
+       positions
    * - NB + 6 to NB + 5 + Q
      - candidate group g issued in cycle NB + 6 + g
    * - NB + 7 to NB + 6 + Q
