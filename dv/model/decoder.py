@@ -2,7 +2,6 @@
 floating-point twin that runs the same schedule, vectorized over frames."""
 
 import functools
-import operator
 from dataclasses import dataclass
 
 import numpy as np
@@ -281,29 +280,14 @@ def carry(code_rows, z, syndrome, posterior, first_row, columns, flips=None):
 # ordered-statistics post-processor
 
 
-def pack_bits(bits):
-    bits = np.asarray(bits, dtype=np.uint8).reshape(-1)
-    return int.from_bytes(np.packbits(bits, bitorder="little").tobytes(), "little")
-
-
-def check_columns(code_rows, nb, z):
-    """Checks of every column n = c Z + i as an integer, bit b Z + l for check (b, l)."""
-    columns = [0] * (nb * z)
-    for b, slots in enumerate(code_rows):
-        for col, shift in slots:
-            for i in range(z):
-                columns[col * z + i] |= 1 << (b * z + (i - shift) % z)
-    return columns
-
-
-def residual(code_rows, z, syndrome, hard):
-    """Detector bits XOR the hard decisions each check connects to, (mb, z)."""
+def parity_matrix(code_rows, nb, z):
+    """H over GF(2) as booleans: row b Z + l is check (b, l), column c Z + i is lane i of block-column c."""
+    h = np.zeros((len(code_rows) * z, nb * z), dtype=bool)
     lanes = np.arange(z)
-    out = np.asarray(syndrome, dtype=bool).copy()
     for b, slots in enumerate(code_rows):
         for col, shift in slots:
-            out[b] ^= hard[col, (lanes + shift) % z]
-    return out
+            h[b * z + lanes, col * z + (lanes + shift) % z] = True
+    return h
 
 
 def sweep_picks(order):
@@ -319,56 +303,67 @@ class Osd:
     keys: np.ndarray
     pivots: list
     dependencies: dict
-    x0: int
-    solution: int
+    x0: np.ndarray
+    solution: np.ndarray
     winner: int
     costs: list
 
     def flipped(self):
         """Column indices n of the candidates of the winning solution."""
-        return [int(self.candidates[j]) for j in range(len(self.candidates)) if (self.solution >> j) & 1]
+        return [int(n) for n in self.candidates[self.solution]]
 
 
-def osd(code_rows, nb, z, posterior, syndrome, k, order, columns=None):
+def osd(code_rows, nb, z, posterior, syndrome, k, order, h=None):
     """OSD of one frame from its final posteriors (nb, z) and detector bits (mb, z).
     Integer posteriors give the bit-exact result, float posteriors the float twin."""
     posterior = np.asarray(posterior)
+    h = parity_matrix(code_rows, nb, z) if h is None else h
     keys = np.abs(posterior).reshape(-1)
-    hard = posterior < 0
+    hard = (posterior < 0).reshape(-1)
     active = nb * z
     count = min(k, active)
     candidates = np.lexsort((np.arange(active), keys))[:count]
-    columns = check_columns(code_rows, nb, z) if columns is None else columns
-    target = pack_bits(residual(code_rows, z, syndrome, hard))
+    h_s = h[:, candidates]
+    residual = np.asarray(syndrome, dtype=bool).reshape(-1) ^ (h[:, hard].sum(axis=1) & 1).astype(bool)
 
-    # elimination in list order
-    basis, pivots, dependencies = [], [], {}
-    for j, n in enumerate(candidates):
-        column, combination = columns[n], 1 << j
-        for bit, vector, mix in basis:
-            if (column >> bit) & 1:
-                column ^= vector
-                combination ^= mix
-        if column:
-            basis.append(((column & -column).bit_length() - 1, column, combination))
-            pivots.append(j)
-        else:
-            dependencies[j] = combination
-    combination = 0
-    for bit, vector, mix in basis:
-        if (target >> bit) & 1:
-            target ^= vector
-            combination ^= mix
+    # elimination in list order; the basis stays reduced, so each vector is 1 at its own pivot check only
+    checks = len(h)
+    basis = np.zeros((count, checks), dtype=bool)
+    mixes = np.zeros((count, count), dtype=bool)
+    pivot_checks = np.zeros(count, dtype=np.intp)
+    rank = 0
+
+    def reduce(vector, mix):
+        hit = np.flatnonzero(vector[pivot_checks[:rank]])
+        if len(hit):
+            vector = vector ^ np.logical_xor.reduce(basis[hit], axis=0)
+            mix = mix ^ np.logical_xor.reduce(mixes[hit], axis=0)
+        return vector, mix
+
+    pivots, dependencies = [], {}
+    for j in range(count):
+        vector, mix = reduce(h_s[:, j], np.arange(count) == j)
+        nonzero = np.flatnonzero(vector)
+        if len(nonzero) == 0:
+            dependencies[j] = mix
+            continue
+        check = nonzero[0]
+        hit = np.flatnonzero(basis[:rank, check])
+        basis[hit] ^= vector
+        mixes[hit] ^= mix
+        basis[rank], mixes[rank], pivot_checks[rank] = vector, mix, check
+        rank += 1
+        pivots.append(j)
+    left, x0 = reduce(residual, np.zeros(count, dtype=bool))
     chosen = keys[candidates]
-    if target:
-        return Osd(False, 0, candidates, chosen, pivots, dependencies, 0, 0, -1, [])
+    if left.any():
+        return Osd(False, 0, candidates, chosen, pivots, dependencies, x0, np.zeros(count, dtype=bool), -1, [])
 
     # combination sweep
-    x0 = combination
     flips = list(dependencies.values())[: min(order, len(dependencies))]
-    solutions = [x0] + [functools.reduce(operator.xor, [flips[a] for a in pick], x0)
+    solutions = [x0] + [functools.reduce(np.logical_xor, [flips[a] for a in pick], x0)
                         for pick in sweep_picks(len(flips))]
-    costs = [sum(chosen[j] for j in range(count) if (x >> j) & 1) for x in solutions]
+    costs = [chosen[x].sum() for x in solutions]
     winner = 0
     for index, cost in enumerate(costs):
         if cost < costs[winner]:
@@ -396,9 +391,9 @@ def post_process(code_rows, nb, z, result, syndromes, supports, k, order):
     correction = np.array(result.correction, dtype=np.int64)
     flips = np.zeros((frames, nb, z), dtype=bool)
     supports = np.asarray(supports).reshape(len(supports), nb * z).astype(bool)
-    columns = check_columns(code_rows, nb, z)
+    h = parity_matrix(code_rows, nb, z)
     for f in np.flatnonzero(ran):
-        out = osd(code_rows, nb, z, result.posterior[f], syndromes[f], k, order, columns)
+        out = osd(code_rows, nb, z, result.posterior[f], syndromes[f], k, order, h)
         if not out.solved:
             continue
         solved[f] = True

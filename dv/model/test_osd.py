@@ -109,8 +109,8 @@ def test_failure_when_residual_is_out_of_span():
     code = small_code()
     posterior = np.full((code.nb, code.z), 30)
     posterior[0, 0] = 1
-    reached = decoder.check_columns(code.rows, code.nb, code.z)[0]
-    check = next(bit for bit in range(code.mb * code.z) if not (reached >> bit) & 1)
+    reached = decoder.parity_matrix(code.rows, code.nb, code.z)[:, 0]
+    check = int(np.flatnonzero(~reached)[0])
     syndrome = np.zeros(code.mb * code.z, dtype=np.uint8)
     syndrome[check] = 1
     got, want = check_against_brute_force(code, posterior, syndrome.reshape(code.mb, code.z), 1, 4)
@@ -191,7 +191,7 @@ def test_order_zero_takes_x0():
     posterior = rng.integers(-30, 31, size=(code.nb, code.z))
     syndrome = solvable(code, rng, 14, posterior)
     got, _ = check_against_brute_force(code, posterior, syndrome, 14, 0)
-    assert got.costs == [got.cost] and got.solution == got.x0
+    assert got.costs == [got.cost] and np.array_equal(got.solution, got.x0)
 
 
 # the frame and the block
