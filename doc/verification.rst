@@ -52,8 +52,9 @@ Number-format comparison
 
 ``make compare`` decodes 20,000 random error patterns at three physical error rates per code with the fixed-point and
 the floating-point decoders (largest prior 14 units, normalization 14/16, D = 4, cap 32, threshold 8) and gates the
-accepted-frame logical failure rate and the acceptance rate at 10% relative. The target is met at every gated point.
-The run took 21 minutes on a loaded 8-core machine and is not part of CI.
+accepted-frame logical failure rate and the acceptance rate at 10% relative. The target is met at every gated point of
+window mode. The whole run, with the OSD and sliding-window plans below, took 12 minutes with two worker processes on
+a loaded 8-core machine and is not part of CI. It ends with an error because of the two OSD points that miss.
 
 .. list-table:: Gated points (``make compare``)
    :header-rows: 1
@@ -108,38 +109,148 @@ difference. bb90_r2 is reported but not gated, for the same reason at p = 0.01. 
 (largest prior 12, 14 and 16) and the factor (10 to 14), and reports converged frames and mean iterations at D = 4
 and D = 1 (bb144 at p = 0.04: 12,161 and 12,453 converged, 6.69 and 4.13 mean iterations).
 
-In sliding-window mode ``make compare`` decodes 20,000 attempts per rate on toric4x6_r4, the toric code of Z 12 as a
+In sliding-window mode ``make compare`` decodes 100,000 attempts per rate on toric4x6_r4, the toric code of Z 12 as a
 bivariate-bicycle code of two block-rows, in windows of W = 4 rounds with BPR 2 and C = 2, attempts of four windows
-(10 rounds), measurement errors at half the data rate, threshold 6, with the fixed-point and the floating-point
-models on the same schedule. Both gated figures are within 10% at every rate.
+(10 rounds), measurement errors at half the data rate and threshold 8, as in window mode. The fixed-point and the
+floating-point models decode the same attempts on the same schedule. Both gated figures are within 10% at every rate.
 
-.. list-table:: Sliding-window mode (``make compare``)
+.. list-table:: Sliding-window mode, 100,000 attempts per rate (``make compare``)
    :header-rows: 1
 
    * - p
+     - Accepted, fixed / float
      - Acceptance difference
      - Failures, fixed / float
      - Failure difference
    * - 0.015
-     - +0.3%
-     - 63 / 64
-     - -1.8%
+     - 46,061 / 45,982
+     - +0.2%
+     - 303 / 319
+     - -5.2%
    * - 0.02
-     - +2.4%
-     - 69 / 65
-     - +3.7%
+     - 26,500 / 26,094
+     - +1.6%
+     - 349 / 359
+     - -4.3%
    * - 0.025
-     - +3.6%
-     - 73 / 78
-     - -9.6%
+     - 13,563 / 13,130
+     - +3.3%
+     - 326 / 312
+     - +1.2%
 
-With 60 to 80 accepted failures per point the comparison resolves differences of about 12%, so the margin at
-p = 0.025 is within the statistical noise. The first run used threshold 8, as in window mode, and missed the failure
-target at p = 0.025 (-11.6%, from 58 to 69 failures per point). The threshold was lowered to 6 before the second run
-to accept more attempts, and the rates were kept. The same run reports, without a target, attempts of four rounds decoded
-in windows of two or three rounds (C = 1) against the same four rounds decoded as one window: 90% to 96% of the
-attempts get the same accept decision and correction, and one window accepts 5% to 21% more attempts at about the
-same failure rate, as a check that the carry is right.
+With 300 to 360 accepted failures per point the comparison resolves differences of about 5%. Two earlier runs
+decoded 20,000 attempts per rate, with 58 to 80 failures per point. The first, at threshold 8, missed the failure
+target at p = 0.025 (-11.6%). The second, at threshold 6, was within 10% at every rate (worst -9.6%, at p = 0.025).
+The threshold was then set back to that of window mode and the attempt count raised to 100,000.
+
+The same run reports, without a target, attempts of four rounds decoded in windows of two or three rounds (C = 1)
+against the same four rounds decoded as one window, on 20,000 attempts per rate: 91% to 96% of the attempts get the
+same accept decision and correction, and one window accepts 4% to 17% more attempts at about the same failure rate,
+as a check that the carry is right.
+
+Ordered-statistics post-processor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make compare`` also decodes the window-mode patterns with OSD on every unconverged frame (K = 32, L = 4, OSD accept
+on, OSD threshold 8 like the window threshold, cost limit 8191), in both number formats. The float model orders its
+candidates by the float magnitude of the posterior, with ties by column index. These settings were fixed before the
+first run. The gate is the one of window mode, and it is missed on bb144 at p = 0.04 and p = 0.05.
+
+.. list-table:: OSD, fixed point against floating point, 20,000 patterns per rate (``make compare``)
+   :header-rows: 1
+
+   * - Code
+     - p
+     - Acceptance difference
+     - Failures, fixed / float
+     - Failure difference
+     - Frames solved, fixed / float
+   * - bb144
+     - 0.03
+     - +0.7%
+     - 136 / 134
+     - +0.8%
+     - 4,651 / 4,575
+   * - bb144
+     - 0.04
+     - -0.2%
+     - 213 / 255
+     - -16.3% (missed)
+     - 6,819 / 6,621
+   * - bb144
+     - 0.05
+     - +0.1%
+     - 320 / 358
+     - -10.7% (missed)
+     - 8,206 / 7,870
+   * - hgp16
+     - 0.01
+     - +0.0%
+     - 109 / 110
+     - -0.9%
+     - 3,188 / 2,972
+   * - hgp16
+     - 0.015
+     - +0.1%
+     - 233 / 234
+     - -0.5%
+     - 6,243 / 5,879
+   * - hgp16
+     - 0.02
+     - +0.3%
+     - 397 / 391
+     - +1.2%
+     - 9,185 / 8,688
+
+Both misses come from the frames that OSD accepts. Without OSD the same bb144 patterns give 136 and 151 failures at
+p = 0.04 (-9.9%) and 224 and 237 at p = 0.05 (-5.7%), and the frames accepted through OSD add 77 failures to the
+fixed-point count and 104 to the floating-point count at p = 0.04 (96 and 121 at p = 0.05) from about the same number
+of accepted frames. The fixed-point decoder therefore fails less often, not more. bb90_r2 is reported but not gated
+(+36%, +16% and +8% from 11 to 140 failures).
+
+The effect of OSD, reported without a target, is given below for the fixed-point decoder. OSD solves 75% to 97% of
+the unconverged bb144 frames and every unconverged hgp16 frame but two. Acceptance rises by 9% to 15% on bb144 and by
+11% to 41% on hgp16, and the failure rate of the accepted frames rises with it, because a frame accepted through OSD
+fails three to ten times as often as a converged one on bb144.
+
+.. list-table:: OSD on against OSD off, fixed point (``make compare``)
+   :header-rows: 1
+
+   * - Code
+     - p
+     - Accepted, off / on
+     - Failure rate, off / on
+     - Solved / unconverged
+   * - bb144
+     - 0.03
+     - 14,990 / 16,279
+     - 4.80e-3 / 8.35e-3
+     - 4,651 / 4,809
+   * - bb144
+     - 0.04
+     - 11,818 / 13,254
+     - 1.15e-2 / 1.61e-2
+     - 6,819 / 7,839
+   * - bb144
+     - 0.05
+     - 8,693 / 9,984
+     - 2.58e-2 / 3.21e-2
+     - 8,206 / 10,929
+   * - hgp16
+     - 0.01
+     - 16,804 / 18,608
+     - 5.47e-3 / 5.86e-3
+     - 3,188 / 3,188
+   * - hgp16
+     - 0.015
+     - 13,747 / 17,112
+     - 1.22e-2 / 1.36e-2
+     - 6,243 / 6,243
+   * - hgp16
+     - 0.02
+     - 10,779 / 15,243
+     - 2.51e-2 / 2.60e-2
+     - 9,185 / 9,187
 
 Testbenches
 -----------

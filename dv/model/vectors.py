@@ -1468,17 +1468,20 @@ def test_osd_sliding(rng):
         k = 2
         frames = 3000
         detectors = (rng.random((frames, code.mb + k * step, code.z)) < 0.2).astype(np.uint8)
-        # the rounds after window 0 are zero in half the attempts, so a patched carry of zero leaves nothing
+        # the rounds after window 0 are zero in half the attempts, so that a zero carry leaves nothing to decode
         detectors[: frames // 2, code.mb :] = 0
         result = decode_attempts(code, priors, detectors, commit_rounds, mask, cap=2)
         osd_result = m.decoder.decode_attempt(code.rows, code.nb, code.z, priors, detectors, code.logicals, 12, 2,
                                               code.bpr, commit_rounds, mask, osd=(m.SMALL.k_max, 4))
         windows, batches = osd_result.windows, osd_result.window_osd
         middle_solved = batches[0].solved
+        columns = np.array([(mask >> col) & 1 for col in range(code.nb)], dtype=bool)
+        unpatched = m.decoder.carry(code.rows, code.z, detectors[:, : code.mb], windows[0].posterior, step, columns)
         picks = [
             ("middle window solved", middle_solved & ~batches[-1].ran),
-            ("middle window solved, next window at iteration zero",
-             middle_solved & windows[1].converged & (windows[1].iterations == 0)),
+            ("middle window solved, its carry zero only after the patch, the next window at iteration zero",
+             middle_solved & windows[1].converged & (windows[1].iterations == 0)
+             & unpatched.reshape(frames, -1).any(axis=1)),
             ("final window solved", batches[-1].solved & ~batches[0].ran),
             ("every window solved or converged, two solved", osd_result.osd & batches[0].solved & batches[-1].solved),
             ("middle window failed", batches[0].ran & ~batches[0].solved),
