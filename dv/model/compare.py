@@ -82,7 +82,7 @@ def run_osd(code, p, frames, seed, threshold, cap=32):
     errors = codes.sample_errors(code, p, p_meas, frames, rng)
     syndromes = code.syndrome(errors).reshape(frames, code.mb, code.z)
     actual = code.logical_flips(errors) @ (1 << np.arange(len(code.logicals)))
-    out = {}
+    out, by_osd = {}, {}
     for fixed in (True, False):
         table = priors(code, p, p_meas, PRIOR_MAX, fixed)
         result = decoder.decode(code.rows, code.nb, code.z, table, syndromes, code.logicals, NORM, cap, fixed=fixed)
@@ -90,6 +90,7 @@ def run_osd(code, p, frames, seed, threshold, cap=32):
         plain = result.converged & (result.confidence >= threshold)
         rescued = batch.solved & (result.confidence >= threshold) & (batch.cost <= OSD_COST_LIMIT)
         accepted = plain | rescued
+        by_osd[fixed] = rescued, rescued & (batch.correction != actual)
         out[fixed] = {
             "accepted": int(accepted.sum()),
             "failed": int((accepted & (batch.correction != actual)).sum()),
@@ -100,6 +101,15 @@ def run_osd(code, p, frames, seed, threshold, cap=32):
             "off_accepted": int(plain.sum()),
             "off_failed": int((plain & (result.correction != actual)).sum()),
         }
+
+    # frames accepted through OSD by both formats, and by one format only
+    both = by_osd[True][0] & by_osd[False][0]
+    for fixed in (True, False):
+        rescued, failed = by_osd[fixed]
+        out[fixed]["both_failed"] = int((failed & both).sum())
+        out[fixed]["alone"] = int((rescued & ~both).sum())
+        out[fixed]["alone_failed"] = int((failed & ~both).sum())
+    out["both"] = int(both.sum())
     return out
 
 
@@ -286,7 +296,7 @@ def main():
                        "failure fixed", "failure float", "difference", "gated"), rows)
 
     # ordered-statistics post-processor, gated fixed against float
-    rows, effect = [], []
+    rows, effect, split = [], [], []
     for task, out in zip(osd_tasks, osd_out):
         _, name, p, _, _, threshold = task
         fixed_accept, fixed_lfr = rates(out[True])
@@ -301,6 +311,9 @@ def main():
                      f"{fixed_lfr:.2e} ({out[True]['failed']})", f"{float_lfr:.2e} ({out[False]['failed']})",
                      f"{d_lfr:+.1%}", out[True]["solved"],
                      out[False]["solved"], "yes" if gated else "no"))
+        split.append((name, p, f"{out['both']} ({out[True]['both_failed']} / {out[False]['both_failed']})",
+                      f"{out[True]['alone']} ({out[True]['alone_failed']})",
+                      f"{out[False]['alone']} ({out[False]['alone_failed']})"))
         for fixed, label in ((True, "fixed"), (False, "float")):
             entry = out[fixed]
             off = {"accepted": entry["off_accepted"], "failed": entry["off_failed"]}
@@ -321,6 +334,9 @@ def main():
                  "accepted by OSD the decisions accepted with the OSD bit, with their failures in parentheses.", ""]
         text += table(("code", "p", "format", "accepted off", "accepted on", "failure off", "failure on", "solved",
                        "accepted by OSD"), effect)
+        text += ["Frames accepted through OSD by both formats and by one only", "-" * 60, "",
+                 "Failures in parentheses, fixed / float for the frames that both accept.", ""]
+        text += table(("code", "p", "both", "fixed only", "float only"), split)
 
     # sliding-window mode, gated
     rows = []
