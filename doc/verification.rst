@@ -208,8 +208,8 @@ fixed-point count and 104 to the floating-point count at p = 0.04 (96 and 121 at
 of accepted frames. The fixed-point decoder therefore fails less often, not more. On the frames that both formats
 accept through OSD the failures are almost the same (51 and 53 at p = 0.04, 70 and 71 at p = 0.05). The difference
 lies in about 100 frames per format that only one format accepts through OSD, and of those 26 fail in fixed point
-against 51 in floating point at p = 0.04 (26 against 50 at p = 0.05). These are unconverged frames whose confidence
-lies near the threshold, where the two formats disagree on acceptance. bb90_r2 is reported but not gated (+36%, +16%
+against 51 in floating point at p = 0.04 (26 against 50 at p = 0.05). In most of these frames the other format reaches a
+confidence below the threshold, so the two formats part at the threshold rather than in OSD itself. bb90_r2 is reported but not gated (+36%, +16%
 and +8% from 11 to 140 failures).
 
 The effect of OSD, reported without a target, is given below for the fixed-point decoder. OSD solves 75% to 97% of
