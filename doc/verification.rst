@@ -204,13 +204,13 @@ first run. The gate is the one of window mode, and it is missed on bb144 at p = 
 
 Both misses come from the frames that OSD accepts. Without OSD the same bb144 patterns give 136 and 151 failures at
 p = 0.04 (-9.9%) and 224 and 237 at p = 0.05 (-5.7%), and the frames accepted through OSD add 77 failures to the
-fixed-point count and 104 to the floating-point count at p = 0.04 (96 and 121 at p = 0.05) from about the same number
-of accepted frames. The fixed-point decoder therefore fails less often, not more. On the frames that both formats
-accept through OSD the failures are almost the same (51 and 53 at p = 0.04, 70 and 71 at p = 0.05). The difference
-lies in about 100 frames per format that only one format accepts through OSD, and of those 26 fail in fixed point
-against 51 in floating point at p = 0.04 (26 against 50 at p = 0.05). In most of these frames the other format reaches a
-confidence below the threshold, so the two formats part at the threshold rather than in OSD itself. bb90_r2 is reported but not gated (+36%, +16%
-and +8% from 11 to 140 failures).
+fixed-point count and 104 to the floating-point count at p = 0.04 (96 and 121 at p = 0.05) from about the same
+number of accepted frames. The fixed-point decoder therefore fails less often, not more. On the frames that both
+formats accept through OSD the failures are almost the same (51 and 53 at p = 0.04, 70 and 71 at p = 0.05). The
+difference lies in about 100 frames per format that only one format accepts through OSD, and of those 26 fail in
+fixed point against 51 in floating point at p = 0.04 (26 against 50 at p = 0.05). In most of these frames the other
+format reaches a confidence below the threshold, so the two formats part at the threshold rather than in OSD itself.
+bb90_r2 is reported but not gated (+36%, +16% and +8% from 11 to 140 failures).
 
 The effect of OSD, reported without a target, is given below for the fixed-point decoder. OSD solves 75% to 97% of
 the unconverged bb144 frames and every unconverged hgp16 frame but two. Acceptance rises by 9% to 15% on bb144 and by
