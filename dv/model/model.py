@@ -103,7 +103,7 @@ class Build:
         return (1 << (self.z_max - 1).bit_length()) - 1
 
 
-FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12, k_max=48)
+FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12, k_max=32)
 SMALL = Build(z_max=4, mb_max=3, nb_max=6, slots=4, k_max=6)
 
 

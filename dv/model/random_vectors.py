@@ -22,7 +22,7 @@ CATEGORIES = ("iteration_zero", "converged", "converged_at_cap", "not_converged"
 CHAIN_MAX = 6
 SLIDING_SHARE = 0.4
 OSD_SHARE = 0.5
-K_CHOICES = (1, 2, 8, 31, 32, 40, 47, 48)
+K_CHOICES = (1, 2, 8, 16, 24, 31, 32)
 
 
 @dataclass

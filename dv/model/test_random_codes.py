@@ -78,6 +78,6 @@ def test_osd_draws(draws):
     enabled = [d for d in seen if d.osd_enable]
     assert 0.35 < len(enabled) / len(seen) < 0.65
     assert any(d.sliding for d in enabled) and any(not d.sliding for d in enabled)
-    assert all(1 <= d.osd_k <= 48 and d.osd_order <= 4 for d in enabled)
-    assert {1, 48} <= {d.osd_k for d in enabled} and {0, 4} <= {d.osd_order for d in enabled}
+    assert all(1 <= d.osd_k <= rv.m.FULL.k_max and d.osd_order <= 4 for d in enabled)
+    assert {1, rv.m.FULL.k_max} <= {d.osd_k for d in enabled} and {0, 4} <= {d.osd_order for d in enabled}
     assert any(d.osd_k == 0 or d.osd_order > 4 for d in seen if not d.osd_enable)

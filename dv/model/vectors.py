@@ -1341,11 +1341,11 @@ def test_osd_dependent(rng):
     s = start("osd_dependent")
     code = codes.gross_code()
     priors = prior_table(code, 0.03, 0.015)
-    detectors, result, batch, details = osd_search(code, priors, rng, 0.05, 400, k=48, cap=6)
+    detectors, result, batch, details = osd_search(code, priors, rng, 0.05, 400, k=m.FULL.k_max, cap=6)
     flipped = [f for f, d in details.items() if d.solved and d.winner > 0]
     pairs = [f for f in flipped if details[f].winner > min(4, len(details[f].dependencies))]
-    s.note("K 48, L 4: dependent candidates, the sweep picks a flipped solution")
-    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(k=48))
+    s.note(f"K {m.FULL.k_max}, L 4: dependent candidates, the sweep picks a flipped solution")
+    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(k=m.FULL.k_max))
     s.enable()
     osd_jobs(s, code, detectors, pick(flipped, 6) + pairs[:2])
     s.snapshot_osd()
@@ -1391,8 +1391,8 @@ def test_osd_k(rng):
         osd_jobs(s, code, detectors, pick(np.flatnonzero(batch.solved), 3) +
                  list(np.flatnonzero(batch.ran & ~batch.solved))[:2])
 
-    s.note(f"K {m.FULL.k_max} above the 40 active columns of MB 2, NB 5, Z 8")
-    tiny = codes.random_code("tiny", 2, 5, 8, 4, seed=71, logicals=4)
+    s.note(f"K {m.FULL.k_max} above the 24 active columns of MB 2, NB 3, Z 8")
+    tiny = codes.random_code("tiny", 2, 3, 8, 3, seed=71, logicals=4)
     tiny_priors = rng.integers(3, 10, size=(tiny.nb, tiny.z))
     detectors, result, batch, _ = osd_search(tiny, tiny_priors, rng, 0.08, 300, k=m.FULL.k_max, cap=2)
     s.program(tiny, tiny_priors, cap=2, threshold=0, osd=osd_settings(k=m.FULL.k_max))
@@ -1406,14 +1406,14 @@ def test_osd_order(rng):
     s = start("osd_order")
     code = codes.gross_code()
     priors = prior_table(code, 0.03, 0.015)
-    detectors, result, batch, details = osd_search(code, priors, rng, 0.05, 400, k=40, order=4, cap=6)
+    detectors, result, batch, details = osd_search(code, priors, rng, 0.05, 400, k=m.FULL.k_max, order=4, cap=6)
     flipped = pick([f for f, d in details.items() if d.solved and d.winner > 0], 3)
     few = pick([f for f, d in details.items() if d.solved and 0 < len(d.dependencies) < 4], 2)
-    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(k=40, order=0))
+    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(k=m.FULL.k_max, order=0))
     s.enable()
     for order in (0, 4):
-        s.note(f"K 40, L {order}: frames whose sweep picks a flip at L 4, and frames with fewer than 4 non-pivots")
-        s.program_osd(osd_settings(k=40, order=order))
+        s.note(f"K {m.FULL.k_max}, L {order}: frames whose sweep picks a flip at L 4, and frames with fewer than 4 non-pivots")
+        s.program_osd(osd_settings(k=m.FULL.k_max, order=order))
         if order:
             s.commit()
         osd_jobs(s, code, detectors, flipped + few)
@@ -1513,7 +1513,7 @@ def test_osd_hist(rng):
     # large priors give large costs, and with no logicals loaded every confidence is 127
     for prior_max, cap, logicals in ((14, 4, None), (60, 2, 0)):
         priors = prior_table(code, 0.03, 0.015, prior_max=prior_max)
-        detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 600, k=48, cap=cap, logicals=logicals)
+        detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 600, k=m.FULL.k_max, cap=cap, logicals=logicals)
         by_cost, by_confidence = {}, {}
         for f in np.flatnonzero(batch.solved):
             by_cost.setdefault(min(int(batch.cost[f]) >> 4, 15), f)
@@ -1523,7 +1523,7 @@ def test_osd_hist(rng):
         chosen = list(dict.fromkeys(spread + [by_confidence[b] for b in sorted(by_confidence)]))
         s.note(f"largest prior {prior_max}, cap {cap}: cost bins {bins}, confidence bins {sorted(by_confidence)}")
         s.program(code, priors, cap=cap, logicals=logicals, threshold=0, mask=0x0003,
-                  osd=osd_settings(k=48, threshold=4, cost_limit=300))
+                  osd=osd_settings(k=m.FULL.k_max, threshold=4, cost_limit=300))
         if first:
             s.enable()
             first = False
