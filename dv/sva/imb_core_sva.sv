@@ -465,7 +465,7 @@ module imb_core_sva
                  + OSD_AGE_W'(((int'(core_osd_start_o.k) + OSD_GROUP - 1) >> $clog2(
       OSD_GROUP
   )) * 2);
-  assign osd_result_taken = osd_open_q && osd_core_result_i.valid;
+  assign osd_result_taken = osd_open_q && osd_core_result_i.valid && !osd_expired;
   assign osd_expired = decision_core_expired_i[job_q.window] && !job_q.middle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -539,7 +539,7 @@ module imb_core_sva
 
   a_osd_abort_on_expiry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_osd_abort_o == (osd_open_q && osd_expired && !osd_core_result_i.valid));
+    core_osd_abort_o == (osd_open_q && osd_expired));
 
   a_osd_no_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni) osd_open_q |-> !core_decision_token_valid_o);
