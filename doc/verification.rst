@@ -199,7 +199,7 @@ own.
    * - ``osd_period``, ``osd_iteration``
      - full size, OSD in every job, one beat every 64 cycles with no aggregator stall and last beats 512 cycles
        apart, the iteration length (8 cycles) from caps 32 and 24, and the latency difference of K 32 and K 8
-       (30 cycles, as O(b) gives) and of OSD on and off (at most O(b))
+       (30 cycles, as O(b) gives) and of OSD on and off (reported)
    * - ``osd_sliding_latency``
      - full size, BPR 1, W 8, C 7, cap 32, K 32, one round every 64 cycles, OSD in every window: every decision
        within 448 cycles and within J(b) + O(b) of the attempt's last beat, no overrun, STAT_OSD_RUNS equal to the
