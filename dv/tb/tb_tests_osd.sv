@@ -149,6 +149,18 @@ module tb_tests_osd
 
   // configuration
 
+  // support words of every logical, loaded or not; a random fill stands for the table contents
+  // that reset leaves
+  task automatic fill_support(input tb_code code, input bit random_fill);
+    for (int column = 0; column < int'(code.nb); column++) begin
+      for (int logical = 0; logical < LOGICALS; logical++) begin
+        for (int half = 0; half < int'((code.z + 31) / 32); half++)
+          tb_lib::write_reg(APB_ADDR_W'(REG_CFG_SUPPORT_BASE + 128 * column + 8 * logical + 4 * half),
+                            random_fill ? rand32() : 32'h0);
+      end
+    end
+  endtask
+
   task automatic load(input tb_code code);
     tb_lib::program_code(code);
     tb_lib::program_osd(code);
@@ -157,6 +169,7 @@ module tb_tests_osd
   task automatic start(input tb_code code);
     tb_top.u_sequencer.mode = READY_ALWAYS;
     tb_stream::gap_max = 0;
+    fill_support(code, 1'b0);
     load(code);
     tb_lib::commit(1'b0);
     tb_lib::set_enable(1'b1);
@@ -458,6 +471,7 @@ module tb_tests_osd
     code.osd_order = 4;
     tb_top.u_sequencer.mode = READY_ALWAYS;
     tb_stream::gap_max = 0;
+    fill_support(code, 1'b0);
     tb_slide::load(code);
     tb_lib::program_osd(code);
     tb_lib::commit(1'b0);
@@ -1149,6 +1163,24 @@ module tb_tests_osd
     end
     tb_lib::drain(5000);
     check_counters("osd enable change, check mask", runs, code.check_mask);
+
+    // support bits of logicals that are not loaded must not reach the correction
+    fill_support(code, 1'b1);
+    for (int logicals = 0; logicals < 2; logicals++) begin
+      code.logicals = logicals;
+      for (int half = 0; half < int'((code.z + 31) / 32); half++) begin
+        for (int column = 0; column < int'(code.nb); column++)
+          tb_lib::write_reg(APB_ADDR_W'(REG_CFG_SUPPORT_BASE + 128 * column + 4 * half), 32'h0);
+      end
+      load(code);
+      tb_lib::commit(1'b0);
+      for (int index = 0; index < 3; index++) begin
+        job = solved_job(code, index + 1);
+        tb_lib::expect_job(job);
+        tb_lib::send_job(job, 0, ok);
+      end
+      tb_lib::drain(5000);
+    end
   endtask
 
   // decision stream stalled while OSD frames arrive
