@@ -684,7 +684,6 @@ module tb_tests_osd
     int unsigned latency_on;
     int unsigned normal_off;
     int unsigned normal_on;
-    int unsigned offset;
     int unsigned deadlines[$];
     int unsigned timeouts;
     int unsigned runs;
@@ -693,19 +692,17 @@ module tb_tests_osd
     bit boundary;
     bit ok;
 
-    // the distance from the first normal deadline to the latency, with OSD off
+    // the first deadline with a normal result, with OSD off and on
     code = small_osd_code(6);
     code.osd_enable = 1'b0;
     code.deadline = DEADLINE_MAX;
     start(code);
     single_run(solved_job(code, 4), latency_off, timed_out);
     first_normal_deadline(code, latency_off, normal_off);
-    offset = latency_off - normal_off;
-
     code.osd_enable = 1'b1;
     reload(code);
     single_run(solved_job(code, 4), latency_on, timed_out);
-    normal_on = latency_on - offset;
+    first_normal_deadline(code, latency_on, normal_on);
     tb_info($sformatf("osd deadline setting: latency %0d with OSD off, %0d with OSD on, first normal deadline %0d and %0d",
                       latency_off, latency_on, normal_off, normal_on));
     if (normal_on > code.osd_job_cycles())
@@ -719,6 +716,7 @@ module tb_tests_osd
     tb_lib::write_reg(REG_CMD, CMD_CLEAR);
     tb_lib::write_reg(REG_IRQ_STATUS, IRQ_ALL);
     tb_top.u_scoreboard.clear_received();
+    if (error_count != 0) return;
     foreach (deadlines[index]) begin
       code.deadline = deadlines[index];
       tb_lib::write_reg(REG_CFG_DEADLINE, 32'(code.deadline));
