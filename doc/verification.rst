@@ -215,7 +215,8 @@ own.
    * - ``osd_code_switch``, ``osd_enable_change``
      - commits that change the OSD enable, K, the accept enable and both limits while a frame is in OSD (the frame
        keeps its bank), the enable changed between jobs, CFG_OSD written and CTRL.enable cleared during OSD,
-       commit rule 9 with the enable set and clear, and solved frames rejected by the check mask
+       commit rule 9 with the enable set and clear, solved frames rejected by the check mask, and support bits of
+       logicals that are not loaded kept out of a solved frame's correction
    * - ``osd_backpressure``, ``osd_first_cycle``
      - the decision stream stalled for 2,500 cycles and at 20% ready with OSD frames arriving, nothing lost and no
        timeout, and an access to every new register in the first cycle after a reset that cut an OSD frame
