@@ -37,10 +37,9 @@ module tb_tests_ports
   longint unsigned trace_base = 0;
   logic [2:0] occupancy = 3'b001;
 
-  // The OSD histograms answer as the registers below 0x100 do. A misaligned address there is taken
-  // as one from 0x100 up, refused without a wait state, as the wait-state table lists it.
+  // the OSD histograms answer as the registers below 0x100 do, misaligned accesses included
   function automatic bit in_osd_histograms(input logic [APB_ADDR_W-1:0] addr);
-    return addr[1:0] == 2'b00 && addr >= REG_OSD_CONF_HIST_BASE && addr < REG_OSD_COST_HIST_BASE + 4 * HIST_BINS;
+    return addr >= REG_OSD_CONF_HIST_BASE && addr < REG_OSD_COST_HIST_BASE + 4 * HIST_BINS;
   endfunction
 
   function automatic bit in_table(input logic [APB_ADDR_W-1:0] addr);
@@ -48,7 +47,8 @@ module tb_tests_ports
     return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
   endfunction
 
-  // wait states of an access, where a refused one waits as an accepted one below 0x100 and takes none above
+  // wait states of an access, where a refused one waits as an accepted one below 0x100 and in the OSD
+  // histograms, and takes none elsewhere
   function automatic void wait_range(input logic [APB_ADDR_W-1:0] addr, input bit write, input bit refused,
                                      output int unsigned low, output int unsigned high);
     if (in_table(addr) && !refused) begin
