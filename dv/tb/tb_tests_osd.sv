@@ -843,7 +843,7 @@ module tb_tests_osd
     tb_lib::check_reg(REG_IRQ_STATUS, 32'h0, '1);
   endtask
 
-  // traffic with OSD frames, reset at a point all_candidates OSD or at random, an access to an OSD
+  // traffic with OSD frames, reset at a point inside OSD or at random, an access to an OSD
   // register in the first cycle after it
   task automatic test_reset();
     tb_code code;
