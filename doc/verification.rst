@@ -314,7 +314,7 @@ own.
    * - ``osd_period``, ``osd_iteration``
      - full size, OSD in every job, one beat every 64 cycles with no aggregator stall and last beats 512 cycles
        apart, the iteration length (8 cycles) from caps 32 and 24, and the latency difference of K 32 and K 8
-       (30 cycles, as O(b) gives) and of OSD on and off (at most O(b))
+       (30 cycles, as O(b) gives) and of OSD on and off (reported)
    * - ``osd_sliding_latency``
      - full size, BPR 1, W 8, C 7, cap 32, K 32, one round every 64 cycles, OSD in every window: every decision
        within 448 cycles and within J(b) + O(b) of the attempt's last beat, no overrun, STAT_OSD_RUNS equal to the
@@ -330,7 +330,8 @@ own.
    * - ``osd_code_switch``, ``osd_enable_change``
      - commits that change the OSD enable, K, the accept enable and both limits while a frame is in OSD (the frame
        keeps its bank), the enable changed between jobs, CFG_OSD written and CTRL.enable cleared during OSD,
-       commit rule 9 with the enable set and clear, and solved frames rejected by the check mask
+       commit rule 9 with the enable set and clear, solved frames rejected by the check mask, and support bits of
+       logicals that are not loaded kept out of a solved frame's correction
    * - ``osd_backpressure``, ``osd_first_cycle``
      - the decision stream stalled for 2,500 cycles and at 20% ready with OSD frames arriving, nothing lost and no
        timeout, and an access to every new register in the first cycle after a reset that cut an OSD frame
