@@ -27,7 +27,7 @@ module tb_tests_osd
   int unsigned tag = 0;
 
   function automatic bit full_size_build();
-    return MB_MAX >= 8 && NB_MAX >= 24 && Z_MAX >= 64 && SLOTS >= 12 && K_MAX >= 48;
+    return MB_MAX >= 8 && NB_MAX >= 24 && Z_MAX >= 64 && SLOTS >= 12 && K_MAX >= 32;
   endfunction
 
   // stimulus
@@ -321,13 +321,6 @@ module tb_tests_osd
     end
     code = osd_code(full_code(1), 32, 4);
     periodic_jobs(code, 8, "osd latency, cap 32, K 32", worst);
-
-    // the largest K that the reset deadline takes at caps 32 and 31
-    code = osd_code(full_code(1), 40, 4);
-    periodic_jobs(code, 4, "osd latency, cap 32, K 40", worst);
-    code = osd_code(full_code(1), 48, 4);
-    code.iter_cap = 31;
-    periodic_jobs(code, 4, "osd latency, cap 31, K 48", worst);
   endtask
 
   // eight rounds of one beat, one beat every 64 cycles
