@@ -720,7 +720,8 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - none
    * - an access refused with ``pslverr_o`` below 0x100
      - the same as an accepted access of that kind
-   * - an access refused with ``pslverr_o`` from 0x100 up (unmapped, misaligned, or a write while a commit is busy)
+   * - an access refused with ``pslverr_o`` from 0x100 up (unmapped, misaligned, or a write while a commit is busy),
+       except from 0x400 to 0x47F
      - none
    * - LLR and support tables
      - at least one, and more while the decoder uses the table RAM (at most one initialization or confidence pass,
@@ -754,7 +755,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - STATUS
      - RO
      - 0
-     - bit 0 configured, bit 1 commit_busy, bit 2 active bank, bit 3 job open, bit 4 decoder busy
+     - bit 0 configured, bit 1 commit_busy, bit 2 active bank, bit 3 job open, bit 4 decoder busy (OSD included)
    * - 0x010
      - IRQ_STATUS
      - W1C
@@ -867,8 +868,8 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - logical l over block-column c, bit b of the word is lane 32 h + b
 
 Addresses 0x100 to 0x3FF and from 0x1000 up address the shadow configuration bank. The OSD histograms at 0x400 to
-0x47C are unbanked statistics registers and behave, for wait states and error responses, exactly as the registers
-below 0x100. Addresses 0x480 to 0xFFF are unmapped. Slots 12 to 15 of a block-row read 0 and ignore
+0x47C are unbanked statistics registers. Every access from 0x400 to 0x47F, misaligned ones included, behaves for
+wait states and error responses exactly as an access below 0x100. Addresses 0x480 to 0xFFF are unmapped. Slots 12 to 15 of a block-row read 0 and ignore
 writes. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. IRQ_STATUS bits are set by their events and cleared by
