@@ -827,6 +827,7 @@ module imb_core
       .conv_osd_parity_s2_i     (conv_core_parity_s2),
       .osd_core_residual_o      (core_osd_residual_o),
       .core_osd_active_i        (state_q == CORE_OSD),
+      .core_osd_logicals_i      (job_cfg_q.logicals),
       .osd_core_result_i        (osd_core_result_i),
       .osd_core_patch_i         (osd_core_patch_i),
       .osd_core_done_o          (osd_done),

@@ -13,14 +13,15 @@ module imb_core_osd
     output window_syndrome_t             osd_core_residual_o,
 
     // result of the pass
-    input  logic                                core_osd_active_i,
-    input  osd_result_t                         osd_core_result_i,
-    input  window_syndrome_t                    osd_core_patch_i,
-    output logic                                osd_core_done_o,
-    output logic                                osd_core_solved_o,
-    output logic             [  OSD_COST_W-1:0] osd_core_cost_o,
-    output logic             [CORRECTION_W-1:0] osd_core_correction_o,
-    output window_syndrome_t                    osd_carry_patch_o
+    input  logic                                 core_osd_active_i,
+    input  logic             [LOGICAL_CNT_W-1:0] core_osd_logicals_i,
+    input  osd_result_t                          osd_core_result_i,
+    input  window_syndrome_t                     osd_core_patch_i,
+    output logic                                 osd_core_done_o,
+    output logic                                 osd_core_solved_o,
+    output logic             [   OSD_COST_W-1:0] osd_core_cost_o,
+    output logic             [ CORRECTION_W-1:0] osd_core_correction_o,
+    output window_syndrome_t                     osd_carry_patch_o
 );
 
   window_syndrome_t                    residual_q;
@@ -30,6 +31,8 @@ module imb_core_osd
   logic             [CORRECTION_W-1:0] correction_q;
   logic                                take;
   logic                                result_solved;
+  logic             [CORRECTION_W-1:0] logical_loaded;
+  logic             [CORRECTION_W-1:0] result_correction;
 
   // Every issue of the sweep rewrites its row. Rows at or above MB are never
   // issued and stay zero from the clear.
@@ -53,6 +56,16 @@ module imb_core_osd
   assign take = core_osd_active_i && osd_core_result_i.valid;
   assign result_solved = take && osd_core_result_i.solved;
 
+  // The pass has no logical count of its own, so the bits of unloaded
+  // logicals are cleared here, as the confidence unit does for its parity.
+  always_comb begin
+    for (int unsigned logical = 0; logical < CORRECTION_W; logical++) begin
+      logical_loaded[logical] = (LOGICAL_CNT_W'(logical) < core_osd_logicals_i);
+    end
+  end
+
+  assign result_correction = result_solved ? (osd_core_result_i.correction & logical_loaded) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q <= 1'b0;
@@ -68,7 +81,7 @@ module imb_core_osd
       done_q <= 1'b1;
       solved_q <= osd_core_result_i.solved;
       cost_q <= osd_core_result_i.solved ? osd_core_result_i.cost : '0;
-      correction_q <= osd_core_result_i.solved ? osd_core_result_i.correction : '0;
+      correction_q <= result_correction;
     end
   end
 
@@ -77,8 +90,7 @@ module imb_core_osd
   assign osd_core_done_o = done_q;
   assign osd_core_solved_o = take ? result_solved : solved_q;
   assign osd_core_cost_o = take ? (result_solved ? osd_core_result_i.cost : '0) : cost_q;
-  assign osd_core_correction_o = take ? (result_solved ? osd_core_result_i.correction : '0)
-                                                 : correction_q;
+  assign osd_core_correction_o = take ? result_correction : correction_q;
 
   // the patch of a failed pass, or of an earlier window, is never applied
   assign osd_carry_patch_o = solved_q ? osd_core_patch_i : '0;
