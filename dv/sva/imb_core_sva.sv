@@ -555,6 +555,10 @@ module imb_core_sva
     |=> core_decision_token_valid_o && (core_decision_token_o.status == STATUS_DECODED)
         && !core_decision_token_o.converged);
 
+  a_correction_loaded_logicals :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_decision_token_valid_o |-> ((core_decision_token_o.correction >> job_cfg_q.logicals) == '0));
+
   a_osd_not_converged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_decision_token_valid_o && core_decision_token_o.osd |-> !core_decision_token_o.converged);
