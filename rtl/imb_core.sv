@@ -837,8 +837,9 @@ module imb_core
       .osd_carry_patch_o        (osd_carry_patch)
   );
 
-  // passes that end with a result, in their result cycle
-  assign core_stats_osd_o = osd_core_event_i;
+  // Passes that end with a result count in their result cycle. The event is
+  // taken in the OSD state only, so an abandoned pass never counts.
+  assign core_stats_osd_o = (state_q == CORE_OSD) ? osd_core_event_i : '0;
 
   // A middle window ends when its carry is written and its confidence result
   // is in. It leaves no token and folds into the attempt.
