@@ -206,7 +206,6 @@ module imb_core
   logic        [   CORRECTION_W-1:0]              osd_correction;
   lane_mask_t  [         MB_MAX-1:0]              osd_carry_patch;
   logic        [          COL_W-1:0]              core_post_conf_col;
-  logic        [   CORRECTION_W-1:0]              osd_logical_loaded;
 
   // attempt
   logic                                           attempt_core_converged;
@@ -828,6 +827,7 @@ module imb_core
       .conv_osd_parity_s2_i     (conv_core_parity_s2),
       .osd_core_residual_o      (core_osd_residual_o),
       .core_osd_active_i        ((state_q == CORE_OSD) && !job_expired),
+      .core_osd_logicals_i      (job_cfg_q.logicals),
       .osd_core_result_i        (osd_core_result_i),
       .osd_core_patch_i         (osd_core_patch_i),
       .osd_core_done_o          (osd_done),
@@ -837,15 +837,9 @@ module imb_core
       .osd_carry_patch_o        (osd_carry_patch)
   );
 
-  // passes that end with a result, in their result cycle
+  // Passes that end with a result count in their result cycle. A pass
+  // abandoned by an expiry, also in that cycle, never counts.
   assign core_stats_osd_o = osd_take ? osd_core_event_i : '0;
-
-  // support rows of logicals that are not loaded are not reset and take no part
-  always_comb begin
-    for (int unsigned logical = 0; logical < CORRECTION_W; logical++) begin
-      osd_logical_loaded[logical] = (LOGICAL_CNT_W'(logical) < job_cfg_q.logicals);
-    end
-  end
 
   // A middle window ends when its carry is written and its confidence result
   // is in. It leaves no token and folds into the attempt.
@@ -861,7 +855,7 @@ module imb_core
       .core_attempt_converged_i (converged_q),
       .core_attempt_iterations_i(iterations_q),
       .core_attempt_confidence_i(conf_confidence_q),
-      .core_attempt_correction_i(conf_correction_q ^ (osd_correction & osd_logical_loaded)),
+      .core_attempt_correction_i(conf_correction_q ^ osd_correction),
       .core_attempt_solved_i    (osd_solved),
       .core_attempt_cost_i      (osd_cost),
       .attempt_core_converged_o (attempt_core_converged),
