@@ -286,13 +286,14 @@ it. Test names are those of the top-level testbench (``make test``) unless state
        rejected by a check mask that covers it.
      - medium
      - The OSD correction counts loaded logicals only, as the confidence pass does.
-     - ``replay_osd_solved`` (codes with fewer than 16 logicals loaded after a code with more)
+     - ``replay_osd_solved`` (hgp16 with 2 logicals loaded after bb144 with 12), ``replay_osd_hist`` (no logical
+       loaded)
    * - Q3
      - MB 2 with a stale valid slot in block-row 5, which no commit rule checks. The slot gives a candidate a bit in
        an inactive check, so it becomes a pivot and the sweep picks a different, costlier solution.
      - medium
      - The column builder and the carry patch take slots of block-rows below MB only.
-     - ``replay_osd_dependent`` (a code with stale slots above MB)
+     - ``replay_osd_k`` (a code of MB 2 after one of MB 6, whose slots stay in block-rows 2 to 5)
    * - Q4
      - The OSD histograms at 0x400 to 0x47C fall in the range that the specification gave to the shadow bank, so
        their wait states and their response during a commit were undefined.
