@@ -4,7 +4,8 @@ Imandra-BPD is a bounded-latency syndrome decoder and magic-state acceptance con
 It runs layered normalized min-sum belief propagation on run-time loaded quasi-cyclic codes of up to 512 checks and
 1,536 columns for up to 32 iterations, and for every distillation attempt it issues an accept or reject decision with
 a logical Pauli-frame correction, a convergence flag, an iteration count and a confidence metric. An attempt is
-decoded as one syndrome window or, in sliding-window mode, as a chain of overlapping windows with one decision.
+decoded as one syndrome window or, in sliding-window mode, as a chain of overlapping windows with one decision. A
+frame that reaches the iteration cap unconverged can be solved by an ordered-statistics post-processor.
 
 ```
  s_axis --> input slice --> ingest --> window 0/1 -----+            +--> decision --> out FIFO --> m_axis
@@ -41,8 +42,13 @@ decoded as one syndrome window or, in sliding-window mode, as a chain of overlap
   windows (correction XOR, least confidence, converged AND, largest iteration count). Commit checks for W, C and the
   commit column mask, a round-index rule that never repeats index 0 within an attempt, and an overrun flag, counter
   and interrupt for windows that arrive faster than the decoder.
-- Statistics counters, window and overrun counters and a 16-bin confidence histogram with atomic snapshot,
-  interrupts, and a C register header (sw/imb_regs.h).
+- Ordered-statistics post-processor, per configuration bank: a frame (a job or any window of a sliding attempt)
+  that reaches the iteration cap unconverged is given an order-0 GF(2) solve of its residual syndrome on its K least
+  reliable columns (K up to 32 at full size) with a combination sweep of order up to 4, in a fixed time
+  O(b) = 16 + NB + K + 2 ceil(K / 8) cycles. A solved frame reports an OSD bit and is accepted under its own
+  accept enable, confidence threshold and cost limit. A solved middle window patches its carry.
+- Statistics counters, window, overrun and OSD counters, a 16-bin confidence histogram and two 16-bin OSD histograms
+  (confidence and cost) with atomic snapshot, interrupts, and a C register header (sw/imb_regs.h).
 
 The interface is specified in doc/interface.rst and the microarchitecture in doc/architecture.rst.
 
@@ -60,11 +66,17 @@ register-to-register path of the full build that stays 0.04 ns short of the 1.5 
 
 ## Since release 1.0
 
+The ordered-statistics post-processor is added as specified in the interface specification (Ordered-statistics
+post-processor), with its model, tests, proofs and planted faults. With its enable clear (the reset value) the block
+behaves as before, except that the ID register reads 0x494D4203, COMMIT_ERROR has rule 9, the decision beat's bit 57
+is the OSD bit (0 without OSD), and the OSD registers answer where PSLVERR answered before. K_MAX is 32 at full size,
+not the 48 of the plan, because at 48 the unit came to a third of the block's cells (see doc/design_review.rst, P5).
+
 The sliding-window mode is added as specified in the interface specification (Sliding-window mode), with its model,
 tests, proofs and planted faults. With the sliding enable clear the block behaves as release 1.0, except for the
 changes below, which the specification states:
 
-- The ID register reads 0x494D4202.
+- The ID register read 0x494D4202 with this mode and without the post-processor.
 - The statistics register the decision event once, so a decision counts one cycle after it leaves on m_axis.
 - Commit rules 3 and 4 are specified for block-rows below MB only, which is what the design already checked.
 - The design no longer reads past the end of an array, and the routed-netlist equivalence proof no longer takes an
@@ -81,13 +93,19 @@ changes below, which the specification states:
 | Sliding-window mode: worst decision latency from an attempt's last beat, full size, BPR 1, W 8, C 6, 32 iterations, one round every 64 cycles, non-converging attempts | 448 cycles | 319 cycles | `make test` (test `sliding_latency`) |
 | Sliding-window mode: window period at that setting | one window every C rounds, no aggregator stall | one window every 384 cycles (C = 6), no aggregator stall, none of the window-ending beats waits | `make test` (test `sliding_period`) |
 | Sliding-window mode: iteration length at full size | 8 cycles, unchanged | 8 cycles | `make test` (test `sliding_latency`) |
-| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 1.07 ns to spare | `make synth` |
-| Worst register-to-register path, full size, synthesis estimate | 64 MHz | 1.13 ns to spare (`u_core.layer_s2_q` to the check-node minimum groups) | `make synth` |
-| Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 1.07 ns (`paddr_i` to the LLR table copy) and 4.79 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Post-processor: worst decision latency at full size, cap 32, K 32, L 4, every frame through OSD, jobs every 512 cycles | 448 cycles | 399 cycles (J(b) + O(b) = 420) | `make test` (test `osd_latency`) |
+| Post-processor: job period at that setting | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `osd_period`) |
+| Post-processor in sliding-window mode: worst latency from an attempt's last beat, full size, BPR 1, W 8, C 7, cap 32, K 32, L 4, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 399 cycles, no overrun | `make test` (test `osd_sliding_latency`) |
+| Iteration length at full size with the post-processor enabled | 8 cycles, unchanged | 8 cycles | `make test` (test `osd_iteration`) |
+| Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 254,280 cells, 25,847 registers | `make synth SYNTH_TOP=imb_osd` |
+| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 0.09 ns to spare | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate | 64 MHz | 0.09 ns to spare (in the post-processor's selection, `u_osd.u_select.u_threshold` to the admitted-tie count) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 0.43 ns (`paddr_i` to the support table macro) and 4.23 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
-| Cells and area at full size | none stated | 1,093,704 cells, 56,586 registers, 14.12 mm2 | `make synth` |
+| Cells and area at full size | none stated | 1,377,788 cells, 85,394 registers, 17.91 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
-| Sliding-window mode, fixed point against floating point, 20,000 attempts at three error rates | within 10% | within 10% at every gated point (worst -9.6%) in the second run, after -11.6% at one point in the first | `make compare` |
+| Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
+| Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 98.9% and 98.9% on the full-size build alone, 55 of 55 cover properties hit | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 301,768 cells, 19,618 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 333,058 standard cells and 6 SRAM macros, 4.15 mm2 of cells in a 7.94 mm2 core, 52.2% utilization | `make pnr` |
