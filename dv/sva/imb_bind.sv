@@ -41,6 +41,7 @@ bind imb_top imb_axis_sva #(
   .tlast (m_axis_tlast_o)
 );
 
+bind imb_top imb_top_sva u_top_sva (.*);
 bind imb_regfile imb_regfile_sva u_regfile_sva (.*);
 bind imb_ingest imb_ingest_sva u_ingest_sva (.*);
 bind imb_ingest_slice imb_ingest_slice_sva #(

@@ -16,4 +16,5 @@ dv/sva/imb_stats_sva.sv
 dv/sva/imb_osd_select_sva.sv
 dv/sva/imb_osd_sva.sv
 dv/sva/imb_formal_mirror_sva.sv
+dv/sva/imb_top_sva.sv
 dv/sva/imb_bind.sv
