@@ -107,24 +107,25 @@ changes below, which the specification states:
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 98.9% and 98.9% on the full-size build alone, 55 of 55 cover properties hit | `make coverage` |
-| Cells of the layout build, synthesis | none stated | 301,768 cells, 19,618 registers, 6 SRAM macros | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 333,058 standard cells and 6 SRAM macros, 4.15 mm2 of cells in a 7.94 mm2 core, 52.2% utilization | `make pnr` |
-| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.424 ns / 6.020 ns | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.281 ns / 0.152 ns | `make pnr` |
+| Cells of the layout build, synthesis | none stated | 386,926 cells, 28,936 registers, 6 SRAM macros | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 418,603 standard cells and 6 SRAM macros, 5.32 mm2 of cells in a 10.30 mm2 core, 51.6% utilization | `make pnr` |
+| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.780 ns / 6.514 ns | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.275 ns / 0.158 ns | `make pnr` |
 | Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
 | Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
-| Replay of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched, no x or z on a control output after reset | `make pnr` |
+| Replay of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched, no x or z on a control output after reset (a replay without OSD frames) | `make pnr` |
 
 The comparison figures are given in doc/verification.rst. The `make synth` timing figures are the synthesis estimate
 of the layout, taken from the timing report that `make synth` writes into its build folder.
 
-The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64), not of the full
-build. The full build, at about 1.09 million cells, is only synthesized and timed (`make synth`), because its layout
-would take the flow several times as long as the layout build's, which takes 15 to 30 minutes. The layout build
-keeps every unit and the whole structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 302,000
-cells, and its LLR and support tables map to six SRAM macros through the RAM wrapper's own mapping. Its timing is a
-sign-off of that structure at 64 MHz, not of the full-size wire lengths. The steps of `make pnr` are described in
-doc/verification.rst, and the tools that run them, with their versions, in tools/README.rst.
+The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
+instead of 32), not of the full build. The full build, at about 1.38 million cells, is only synthesized and timed
+(`make synth`), because its layout would take the flow several times as long as the layout build's, which took about
+35 minutes with the post-processor on a shared 8-core machine. The layout build keeps every unit and the whole
+structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 387,000 cells, and its LLR and support
+tables map to six SRAM macros through the RAM wrapper's own mapping. Its timing is a sign-off of that structure at 64
+MHz, not of the full-size wire lengths. The steps of `make pnr` are described in doc/verification.rst, and the tools
+that run them, with their versions, in tools/README.rst.
 
 ## Repository
 
