@@ -712,9 +712,9 @@ are the report of the same run's coverage data with the exclusions moved to thei
 Sign-off
 --------
 
-``make pnr`` (outside CI) takes the layout build (``rtl/imb_layout.f``, Z_MAX = 16 with every unit and the full
-datapath structure) from synthesis to a routed layout on IHP SG13G2 at 64 MHz. The full build, at about 1.09
-million cells, is synthesized and timed by ``make synth`` only. In the layout build the LLR table (64 x 128 bits)
+``make pnr`` (outside CI) takes the layout build (``rtl/imb_layout.f``, Z_MAX = 16 and K_MAX = 16 with every unit and
+the full datapath structure) from synthesis to a routed layout on IHP SG13G2 at 64 MHz. The full build, at about
+1.38 million cells, is synthesized and timed by ``make synth`` only. In the layout build the LLR table (64 x 128 bits)
 maps to two and the support table (64 x 256 bits) to four single-port 64 x 64 SRAM macros, through the RAM wrapper's
 own mapping of arrays over 4,096 bits. The target runs these steps in order and fails at the first that fails.
 
@@ -735,7 +735,9 @@ own mapping of arrays over 4,096 bits. The target runs these steps in order and 
    (``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``, ``m_axis_tlast_o``) is x or z
    in any cycle after reset.
 
-Every step passed in the last run, on the RTL with the sliding-window mode, and its figures are given in the results
+Every step passed in the last run, on the RTL with the ordered-statistics post-processor (about 35 minutes on a
+shared 8-core machine), and its figures are given in the results
 table of the README. The layout is timed with the kit's standard-cell Liberty files (``SLOW_LIB_FILES`` and
-``FAST_LIB_FILES`` in syn/layout/config.mk), the same files that synthesis and the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF timing were not run.
+``FAST_LIB_FILES`` in syn/layout/config.mk), the same files that synthesis and the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF timing were not run. The gate-level replay has no frame that goes
+through the post-processor.
 Open points are kept in dv/known_issues.txt.
