@@ -25,6 +25,7 @@ UNITS = {
     "confidence": ["imb_confidence.sv"],
     "decision": ["imb_decision*.sv"],
     "stats": ["imb_stats.sv"],
+    "osd": ["imb_osd*.sv"],
 }
 
 # tests run against each unit's mutants, in order, until one fails
@@ -41,6 +42,8 @@ UNIT_TESTS = {
     "confidence": "replay_random_bb,replay_outcome_map",
     "decision": "replay_outcome_map,backpressure",
     "stats": "smoke,replay_random_bb",
+    "osd": "replay_osd_fail,replay_osd_sliding,osd_expiry,osd_deadline_setting,replay_osd_solved,"
+           "replay_osd_dependent,replay_osd_ties,replay_osd_k,replay_osd_order",
 }
 
 # fault operators, tried in this order from the row's starting point
