@@ -603,13 +603,13 @@ bank with a job in flight never changing, and the unit invariants listed in each
 Planted faults
 --------------
 
-``make mutants`` applies each row of dv/mutants/mutants.tsv (50 one-line faults, the first 30 drawn once with shuf,
+``make mutants`` applies each row of dv/mutants/mutants.tsv (70 one-line faults, the first 30 drawn once with shuf,
 15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree and runs the tests named in its row
 until one fails. These are deliberate test bugs and never part of the design. A build error or a wall-clock time-out
 is no kill. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and every unit is listed.
 
-In the final CI run 43 rows were killed, five were proved equivalent and two were waived (2,012 s). Of the first 30
-rows, 26 are killed, and four (M11, M16, M29 and M30) change only the reset value of a
+Before the post-processor, the CI run of the first 50 rows killed 43, five were proved equivalent and two were waived
+(2,012 s). Of the first 30 rows, 26 are killed, and four (M11, M16, M29 and M30) change only the reset value of a
 register whose every read is qualified by another register reset to 0, and survive every test. They are proved
 equivalent to the design by a SymbiYosys miter with k-induction (dv/mutants/equivalence, rerun by ``make mutants``),
 the two core rows at the reduced build only. None of the first 30 rows is waived. Two rows first survived and led to test changes: a
@@ -631,6 +631,171 @@ copies differ for a cycle.
 After the ``timeout`` test moved from a forced expiry to port stimulus, rows M10, M20 and M25 were rerun with the
 planted-fault runner and killed, and each row that names ``timeout`` was also run against that test alone. It kills
 M10, M20, M24 and M25, and M11 and M30 survive it as equivalent rows.
+
+A third draw added 20 rows (M51 to M70, 10 in control logic and 10 in data paths) on the lines that the
+ordered-statistics post-processor added or changed, with its files (rtl/imb_osd*.sv) as the new unit ``osd``
+(``dv/mutants/draw_mutants.py --append --count 20 --since`` with the last commit before the post-processor). The
+confidence unit gained no line that an operator applies to, so it has no row in this draw. For this draw every unit
+runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding``, ``osd_expiry`` and
+``replay_osd_solved`` before the core's earlier tests. Earlier rows kept their text and follow their lines.
+
+.. list-table:: Rows of the third draw
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line
+     - Kind
+     - Fault
+     - Result
+   * - M51
+     - core
+     - imb_core_attempt.sv:65
+     - control
+     - an attempt counts as solved by OSD only if every window is
+     - killed, ``replay_osd_sliding``
+   * - M52
+     - core
+     - imb_core_osd.sv:46
+     - data
+     - the sweep writes its parity into every residual row but its own
+     - killed, ``replay_osd_sliding``
+   * - M53
+     - regfile
+     - imb_regfile.sv:202
+     - data
+     - OSD_CONF_HIST is not read-only
+     - killed, ``replay_osd_regs``
+   * - M54
+     - code_store
+     - imb_code_store.sv:424
+     - control
+     - CFG_SLIDING and CFG_COMMIT_MASK are no longer mapped
+     - killed, ``replay_sliding_zero``
+   * - M55
+     - code_store
+     - imb_commit_check.sv:238
+     - data
+     - rule 9 refuses K equal to K_MAX
+     - killed, ``replay_osd_regs``
+   * - M56
+     - decision
+     - imb_decision.sv:85
+     - data
+     - OSD accept or the confidence threshold, instead of both
+     - killed, ``replay_osd_accept``
+   * - M57
+     - stats
+     - imb_stats.sv:86
+     - control
+     - STAT_OSD_ACCEPTS counts every decision
+     - killed, ``replay_osd_hist``
+   * - M58
+     - stats
+     - imb_stats.sv:92
+     - data
+     - costs of 256 and more leave the last cost bin
+     - killed, ``replay_osd_hist``
+   * - M59
+     - osd
+     - imb_osd_select.sv:227
+     - control
+     - the walk pipeline is cleared only by a start and an abort together
+     - killed, ``osd_expiry``
+   * - M60
+     - osd
+     - imb_osd_rank.sv:22
+     - data
+     - narrower cast of a one-bit term in the list-position adder
+     - proved equivalent
+   * - M61
+     - osd
+     - imb_osd_threshold.sv:279
+     - control
+     - the fine count of the crossing bin loses its top bit
+     - killed, ``replay_osd_solved``
+   * - M62
+     - osd
+     - imb_osd_threshold.sv:304
+     - control
+     - the threshold bin is the first whose count exceeds K
+     - survives
+   * - M63
+     - core
+     - imb_core_osd.sv:56
+     - control
+     - the OSD result registers load whenever the pass is active
+     - survives
+   * - M64
+     - osd
+     - imb_osd.sv:179
+     - control
+     - candidate groups are patched outside the patch state
+     - killed, ``replay_osd_fail``
+   * - M65
+     - osd
+     - imb_osd_select.sv:269
+     - control
+     - the tie budget reloads in every pass cycle but the first
+     - killed, ``replay_osd_fail``
+   * - M66
+     - osd
+     - imb_osd_select.sv:367
+     - control
+     - the record count clears in every pass cycle but the second
+     - killed, ``replay_osd_fail``
+   * - M67
+     - stats
+     - imb_stats.sv:152
+     - data
+     - the OSD cost histogram counts down
+     - killed, ``replay_osd_hist``
+   * - M68
+     - osd
+     - imb_osd_select.sv:257
+     - data
+     - every key equal to the threshold is selected
+     - killed, ``replay_osd_fail``
+   * - M69
+     - osd
+     - imb_osd_sweep.sv:157
+     - data
+     - a sweep solution beaten by another stays a best solution
+     - killed, ``replay_osd_sliding``
+   * - M70
+     - osd
+     - imb_osd_threshold.sv:342
+     - data
+     - the count below the threshold subtracts the fine count
+     - killed, ``replay_osd_fail``
+
+M54 first survived its drawn tests, none of which writes the sliding registers, and ``replay_sliding_zero`` was
+added to its row. M60 is proved equivalent by the method below. M62 and M63 survive every test of the block. Both are
+equivalent at the block's ports but not at their own unit's ports, so the equivalence method cannot prove them, and
+the two waivers are taken by M32 and M42. M62 picks a later coarse bin when the K-th key is the last key of its bin.
+The threshold then lies above every listed key with no tie left, which selects the same K keys. M63 loads the
+post-processor's result registers in every cycle of a pass, and in the cycle in which a result meets the job's
+expiry. The result of the pass overwrites them, and a job start clears them before they are read again. Each is caught
+by a checker rule on the existing tests:
+
+.. list-table:: Checker rules that catch M62 and M63
+   :header-rows: 1
+
+   * - Row
+     - Checker
+     - Rule
+     - Tests that fail with the rule
+   * - M62
+     - imb_osd_select_sva
+     - one cycle after a start, a threshold below 2^OSD_KEY_W has at least one tie to take (``threshold_ties``)
+     - ``replay_osd_sliding``, ``replay_osd_k``, ``replay_osd_hist``
+   * - M63
+     - imb_core_sva
+     - the OSD done flag (``osd_done``) rises only in the cycle after a result is taken
+     - every OSD replay and test
+
+Both rules pass on the design in the OSD replays and tests. Until they are in the checkers, M62 and M63 fail ``make
+mutants``.
 
 Formal proofs
 -------------
