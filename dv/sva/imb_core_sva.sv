@@ -584,6 +584,13 @@ module imb_core_sva
   c_osd_middle_carry :
   cover property (@(posedge clk_i) disable iff (!rst_ni) carry_core_release && osd_solved_q);
 
+  c_osd_middle_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_osd_start_o.valid && job_q.middle);
+
+  c_osd_middle_failed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_result_taken && job_q.middle && !osd_core_result_i.solved);
+
   // sliding-window mode: middle windows, carry and the attempt result
   logic              carry_released_q;
   logic [   ROW_W:0] carry_count_q;
@@ -759,6 +766,10 @@ module imb_core_sva
   c_attempt_token :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     token_first && middle_seen_q && (core_decision_token_o.status == STATUS_DECODED));
+
+  c_osd_final_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_result_taken && !job_q.middle && middle_seen_q);
 
   c_attempt_expiry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

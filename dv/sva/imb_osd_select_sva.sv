@@ -11,7 +11,10 @@ module imb_osd_select_sva
     input logic       [      COL_W-1:0] select_post_col_o,
     input table_req_t                   select_store_support_req_o,
     input osd_group_t                   select_build_group_o,
-    input logic       [OSD_COUNT_W-1:0] record_count_q
+    input logic       [OSD_COUNT_W-1:0] record_count_q,
+    input logic                         walk_s1_valid_q,
+    input lane_mask_t                   tie_s1,
+    input lane_mask_t                   select_s1
 );
 
   localparam int unsigned AGE_W = NB_W + 4;
@@ -246,6 +249,15 @@ module imb_osd_select_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     select_build_group_o.valid && select_build_group_o.cand_valid[0]
     && order_seen_q && (order_last_q.key == order_cand[0].key));
+
+  // the threshold key admitted in part, across words and within one word
+  c_tie_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_s1_valid_q && ((tie_s1 & ~select_s1) != '0));
+
+  c_tie_split_in_word :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    walk_s1_valid_q && ((tie_s1 & select_s1) != '0) && ((tie_s1 & ~select_s1) != '0));
 
   c_list_short :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,7 +20,8 @@ module imb_osd_sva
     input logic             [               K_MAX-1:0]             elim_residual_combination_q,
     input logic             [              CHECKS-1:0]             elim_pivot_check,
     input logic                                                    elim_sweep_valid,
-    input logic                                                    elim_sweep_solved
+    input logic                                                    elim_sweep_solved,
+    input logic             [               K_MAX-1:0]             sweep_build_winner
 );
 
   localparam int unsigned AGE_W = 8;
@@ -208,5 +209,42 @@ module imb_osd_sva
   a_solved_residual :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     elim_sweep_valid |-> elim_sweep_solved == (elim_residual_q == '0));
+
+  // coverage
+  logic eliminated_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eliminated_q <= 1'b0;
+    end else if (core_osd_start_i.valid || core_osd_abort_i || osd_core_result_o.valid) begin
+      eliminated_q <= 1'b0;
+    end else if (elim_sweep_valid) begin
+      eliminated_q <= 1'b1;
+    end
+  end
+
+  c_residual_outside_span :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid && !osd_core_result_o.solved);
+
+  c_winner_not_x0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid && osd_core_result_o.solved && (sweep_build_winner != elim_residual_combination_q));
+
+  c_winner_x0 :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid && osd_core_result_o.solved && (sweep_build_winner == elim_residual_combination_q));
+
+  c_nonpivot_in_list :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) step_nonpivot);
+
+  c_abort_in_load :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_osd_abort_i && select_build_group.valid);
+
+  c_abort_in_elimination :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_osd_abort_i && osd_elim_step);
+
+  c_abort_after_elimination :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) core_osd_abort_i && eliminated_q);
 
 endmodule
