@@ -13,7 +13,10 @@ module imb_formal_core
     // 1 starts the window alternation at either window
     parameter bit WINDOW_FIRST_FREE = 1'b0,
     // 1 lets a descriptor be a middle window, 0 ties the middle flag to 0
-    parameter bit SLIDING = 1'b1
+    parameter bit SLIDING = 1'b1,
+    // 1 enables OSD (free enable with FIXED_CODE 0) and answers starts from a timed model
+    parameter bit OSD = 1'b0,
+    parameter int unsigned TEST_K = 5
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -26,7 +29,11 @@ module imb_formal_core
     input logic             [      WINDOWS-1:0] decision_core_expired_i,
     input logic                                 decision_core_token_ready_i,
     input logic                                 watch_choose_i,
-    input logic                                 window_first_i
+    input logic                                 window_first_i,
+    input logic             [        COL_W-1:0] free_osd_post_col_i,
+    input osd_result_t                          free_osd_result_i,
+    input window_syndrome_t                     free_osd_patch_i,
+    input osd_event_t                           free_osd_event_i
 );
 
   localparam int unsigned PROPERTY_ORDER = 0;
@@ -36,6 +43,7 @@ module imb_formal_core
   localparam int unsigned HELD_W = 2;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned CARRY_COUNT_W = MB_W;
+  localparam int unsigned OSD_AGE_W = 6;
 
   // The core sees a window two cycles after its ending beat is accepted at the
   // port (input slice, descriptor queue), so the window time is checked less these.
@@ -68,6 +76,11 @@ module imb_formal_core
     cfg.iter_cap = ITER_W'(CAP_LIMIT);
     cfg.logicals = LOGICAL_CNT_W'(2);
     cfg.deadline = DEADLINE_RESET;
+    if (OSD) begin
+      cfg.osd.enable = 1'b1;
+      cfg.osd.k = OSD_K_W'(TEST_K);
+      cfg.osd.order = OSD_ORDER_W'(2);
+    end
     // sliding bank: windows of two rounds of one beat, committing one round
     if (sliding) begin
       cfg.geometry.rounds = MB_W'(2);
@@ -95,6 +108,10 @@ module imb_formal_core
          && (cfg.iter_cap >= ITER_W'(1)) && (cfg.iter_cap <= ITER_W'(CAP_LIMIT))
          && (cfg.norm >= NORM_W'(1)) && (cfg.norm <= NORM_W'(16))
          && (cfg.logicals <= LOGICAL_CNT_W'(LOGICALS));
+    if (cfg.osd.enable) begin
+      ok = ok && OSD && (cfg.osd.k >= OSD_K_W'(1)) && (cfg.osd.k <= OSD_K_W'(K_MAX))
+           && (cfg.osd.order <= OSD_ORDER_W'(OSD_ORDER_MAX));
+    end
     if (cfg.sliding.enable) begin
       ok = ok && (cfg.geometry.rounds >= MB_W'(2)) && (cfg.sliding.commit_rounds >= MB_W'(1))
            && (cfg.sliding.commit_rounds < cfg.geometry.rounds);
@@ -123,11 +140,23 @@ module imb_formal_core
     return ok;
   endfunction
 
+  // O(b), from the start of the pass to its result
+  function automatic logic [OSD_AGE_W-1:0] osd_bound(logic [NB_W-1:0] nb, logic [OSD_K_W-1:0] k);
+    return OSD_AGE_W'(OSD_FIXED_CYCLES + int'(nb) + int'(k)
+                      + 2 * ((int'(k) + OSD_GROUP - 1) / OSD_GROUP));
+  endfunction
+
+  // J(b), and J(b) + O(b) with OSD enabled
   function automatic logic [CYCLES_W-1:0] job_bound(bank_cfg_t cfg);
     int unsigned issue;
+    int unsigned cycles;
     issue = (int'(cfg.geometry.mb) > int'(PIPE_DEPTH)) ? int'(cfg.geometry.mb) : PIPE_DEPTH;
-    return CYCLES_W'(JOB_FIXED_CYCLES + 2 * int'(cfg.geometry.nb)
-                     + (int'(cfg.iter_cap) + 1) * issue + 3 * PIPE_DEPTH);
+    cycles = JOB_FIXED_CYCLES + 2 * int'(cfg.geometry.nb) + (int'(cfg.iter_cap) + 1) * issue
+             + 3 * PIPE_DEPTH;
+    if (cfg.osd.enable) begin
+      cycles += int'(osd_bound(cfg.geometry.nb, cfg.osd.k));
+    end
+    return CYCLES_W'(cycles);
   endfunction
 
   function automatic logic [CYCLES_W-1:0] window_bound(bank_cfg_t cfg);
@@ -182,7 +211,7 @@ module imb_formal_core
     end
   end
 
-  // unit under proof with the confidence unit as its partner
+  // unit under proof with the confidence unit as its partner, and OSD as a timed model
   logic                         core_ingest_desc_ready;
   window_event_t                core_ingest_release;
   carry_write_t                 core_ingest_carry;
@@ -197,6 +226,16 @@ module imb_formal_core
   logic                         core_regfile_busy;
   logic                         core_stats_window;
   table_req_t                   conf_store_support_req;
+  osd_start_t                   core_osd_start;
+  logic                         core_osd_abort;
+  row_slots_t    [  MB_MAX-1:0] core_osd_rows;
+  window_syndrome_t             core_osd_residual;
+  lane_mask_t                   core_osd_lane_valid;
+  logic          [   COL_W-1:0] osd_core_post_col;
+  osd_result_t                  osd_core_result;
+  window_syndrome_t             osd_core_patch;
+  osd_event_t                   osd_core_event;
+  osd_event_t                   core_stats_osd;
 
   imb_core u_core (
       .clk_i                      (clk_i),
@@ -216,12 +255,22 @@ module imb_formal_core
       .conf_core_result_i         (conf_core_result),
       .conf_core_post_col_i       (conf_core_post_col),
       .core_conf_post_word_o      (core_conf_post_word),
+      .core_osd_start_o           (core_osd_start),
+      .core_osd_abort_o           (core_osd_abort),
+      .core_osd_rows_o            (core_osd_rows),
+      .core_osd_residual_o        (core_osd_residual),
+      .core_osd_lane_valid_o      (core_osd_lane_valid),
+      .osd_core_post_col_i        (osd_core_post_col),
+      .osd_core_result_i          (osd_core_result),
+      .osd_core_patch_i           (osd_core_patch),
+      .osd_core_event_i           (osd_core_event),
       .decision_core_expired_i    (decision_core_expired_i),
       .core_decision_token_o      (core_decision_token),
       .core_decision_token_valid_o(core_decision_token_valid),
       .decision_core_token_ready_i(decision_core_token_ready_i),
       .core_regfile_busy_o        (core_regfile_busy),
-      .core_stats_window_o        (core_stats_window)
+      .core_stats_window_o        (core_stats_window),
+      .core_stats_osd_o           (core_stats_osd)
   );
 
   imb_confidence u_confidence (
@@ -234,6 +283,41 @@ module imb_formal_core
       .conf_store_support_req_o  (conf_store_support_req),
       .store_conf_support_rdata_i(store_conf_support_rdata_i)
   );
+
+  // OSD model: a result exactly O(b) cycles after a start that is not aborted, free data
+  logic                 osd_pending_q;
+  logic [OSD_AGE_W-1:0] osd_left_q;
+  logic                 osd_result_valid;
+
+  assign osd_result_valid = OSD && osd_pending_q && (osd_left_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      osd_pending_q <= 1'b0;
+      osd_left_q <= '0;
+    end else if (core_osd_start.valid) begin
+      osd_pending_q <= 1'b1;
+      osd_left_q <= osd_bound(core_osd_start.nb, core_osd_start.k) - 1'b1;
+    end else if (core_osd_abort || osd_result_valid) begin
+      osd_pending_q <= 1'b0;
+    end else if (osd_pending_q) begin
+      osd_left_q <= osd_left_q - 1'b1;
+    end
+  end
+
+  always_comb begin
+    osd_core_result = '0;
+    osd_core_patch = '0;
+    osd_core_event = '0;
+    osd_core_post_col = '0;
+    if (OSD) begin
+      osd_core_result = free_osd_result_i;
+      osd_core_result.valid = osd_result_valid;
+      osd_core_patch = free_osd_patch_i;
+      osd_core_event = free_osd_event_i;
+      osd_core_post_col = free_osd_post_col_i;
+    end
+  end
 
   // handshakes
   logic desc_take;
@@ -623,6 +707,15 @@ module imb_formal_core
                && (core_decision_token.status == STATUS_DECODED));
       end
     end
+
+    if (OSD) begin : g_osd_cover
+      always_comb begin
+        if (rst_ni) begin
+          cover (watch_hit && token_take && core_decision_token.osd);
+          cover (watch_hit && watch_desc.middle && u_core.u_core_osd.solved_q);
+        end
+      end
+    end
   end
 
   if (PROPERTY == PROPERTY_CONVERGED) begin : g_converged
@@ -695,6 +788,15 @@ module imb_formal_core
         cover (watch_hit && watch_desc.middle);
         cover (watch_hit && !watch_desc.middle && watch_after_middle_q
                && (core_decision_token.status == STATUS_DECODED));
+      end
+    end
+
+    if (OSD) begin : g_osd_cover
+      always_comb begin
+        if (rst_ni) begin
+          cover (watch_hit && token_take && core_decision_token.osd);
+          cover (watch_hit && watch_desc.middle && u_core.u_core_osd.solved_q);
+        end
       end
     end
   end
