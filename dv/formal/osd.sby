@@ -1,0 +1,33 @@
+[tasks]
+time
+solved
+cover_time
+cover_solved
+
+[options]
+time: mode prove
+solved: mode bmc
+solved: depth 44
+cover_time cover_solved: mode cover
+cover_time cover_solved: depth 44
+
+[engines]
+time: abc pdr
+solved: abc bmc3
+cover_time cover_solved: smtbmc yices
+
+[script]
+time cover_time: read_slang -DIMB_SMALL -G PROPERTY=0 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
+solved cover_solved: read_slang -DIMB_SMALL -G PROPERTY=1 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
+prep -top imb_formal_osd
+
+[files]
+rtl/imb_pkg.sv
+rtl/imb_osd_threshold.sv
+rtl/imb_osd_rank.sv
+rtl/imb_osd_select.sv
+rtl/imb_osd_build.sv
+rtl/imb_osd_elim.sv
+rtl/imb_osd_sweep.sv
+rtl/imb_osd.sv
+dv/formal/imb_formal_osd.sv
