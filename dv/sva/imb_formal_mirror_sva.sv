@@ -486,6 +486,136 @@ module imb_formal_store_mirror_sva
 
 endmodule
 
+module imb_formal_osd_mirror_sva
+  import imb_pkg::*;
+(
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input osd_start_t                               core_osd_start_i,
+    input logic                                     core_osd_abort_i,
+    input row_slots_t       [MB_MAX-1:0]            core_osd_rows_i,
+    input window_syndrome_t                         core_osd_residual_i,
+    input osd_result_t                              osd_core_result_o,
+    input osd_event_t                               osd_core_event_o,
+    input osd_group_t                               select_build_group,
+    input logic             [ K_MAX-1:0]            sweep_build_winner
+);
+
+  localparam int unsigned AGE_W = CYCLES_W;
+  localparam int unsigned GROUP_W = $clog2(OSD_GROUPS + 1);
+
+  logic                                   pending_q;
+  logic             [   AGE_W-1:0]        age_q;
+  logic             [   AGE_W-1:0]        bound_q;
+  logic             [    MB_W-1:0]        pass_mb_q;
+  logic             [     Z_W-1:0]        pass_z_q;
+  logic             [ GROUP_W-1:0]        group_count_q;
+  logic             [   K_MAX-1:0]        cand_valid_q;
+  logic             [   K_MAX-1:0][COL_W-1:0] cand_col_q;
+  logic             [   K_MAX-1:0][LANE_W-1:0] cand_lane_q;
+  window_syndrome_t                       winner_syndrome;
+  logic                                   syndrome_match;
+
+  // O(b) of the pass, counted from its start
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      age_q <= '0;
+      bound_q <= '0;
+      pass_mb_q <= '0;
+      pass_z_q <= '0;
+    end else if (core_osd_start_i.valid) begin
+      pending_q <= 1'b1;
+      age_q <= AGE_W'(1);
+      bound_q <= AGE_W'(OSD_FIXED_CYCLES + int'(core_osd_start_i.nb) + int'(core_osd_start_i.k)
+                        + 2 * ((int'(core_osd_start_i.k) + OSD_GROUP - 1) / OSD_GROUP));
+      pass_mb_q <= core_osd_start_i.mb;
+      pass_z_q <= core_osd_start_i.z;
+    end else if (core_osd_abort_i || osd_core_result_o.valid) begin
+      pending_q <= 1'b0;
+      age_q <= '0;
+    end else if (pending_q && (age_q != '1)) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // candidates of every list position, as the selection issues them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_count_q <= '0;
+      cand_valid_q <= '0;
+      cand_col_q <= '0;
+      cand_lane_q <= '0;
+    end else if (core_osd_start_i.valid) begin
+      group_count_q <= '0;
+      cand_valid_q <= '0;
+    end else if (select_build_group.valid) begin
+      group_count_q <= group_count_q + 1'b1;
+      for (int member = 0; member < OSD_GROUP; member++) begin
+        for (int position = 0; position < K_MAX; position++) begin
+          if (position == int'(group_count_q) * OSD_GROUP + member) begin
+            cand_valid_q[position] <= select_build_group.cand_valid[member];
+            cand_col_q[position] <= select_build_group.cand[member].col;
+            cand_lane_q[position] <= select_build_group.cand[member].lane;
+          end
+        end
+      end
+    end
+  end
+
+  // H_S x* over the checks of the pass
+  always_comb begin
+    winner_syndrome = '0;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        for (int position = 0; position < K_MAX; position++) begin
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            logic [Z_W:0] check_lane;
+            check_lane = (Z_W + 1)'(cand_lane_q[position]) + (Z_W + 1)'(pass_z_q)
+                         - (Z_W + 1)'(core_osd_rows_i[row][slot].shift);
+            if (check_lane >= (Z_W + 1)'(pass_z_q)) begin
+              check_lane = check_lane - (Z_W + 1)'(pass_z_q);
+            end
+            if (sweep_build_winner[position] && cand_valid_q[position] && (MB_W'(row) < pass_mb_q)
+                && core_osd_rows_i[row][slot].valid
+                && (core_osd_rows_i[row][slot].col == cand_col_q[position])
+                && (check_lane == (Z_W + 1)'(lane))) begin
+              winner_syndrome[row][lane] ^= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    syndrome_match = 1'b1;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if ((MB_W'(row) < pass_mb_q) && (Z_W'(lane) < pass_z_q)
+            && (winner_syndrome[row][lane] != core_osd_residual_i[row][lane])) begin
+          syndrome_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  // a result exactly O(b) after a start that was not aborted, and no other
+  a_osd_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid == (pending_q && (age_q == bound_q)));
+
+  a_osd_run_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_event_o.run == osd_core_result_o.valid);
+
+  // a solved pass reproduces the residual
+  a_osd_solved_syndrome :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    osd_core_result_o.valid && osd_core_result_o.solved && pending_q |-> syndrome_match);
+
+endmodule
+
 bind imb_decision imb_formal_decision_mirror_sva u_formal_decision_mirror_sva (.*);
 
 // SCHED_IDLE is the first state of the scheduler
@@ -511,3 +641,5 @@ bind imb_code_store imb_formal_store_mirror_sva u_formal_store_mirror_sva (
     .support_write(u_support_ram.req_i && u_support_ram.we_i),
     .support_addr (u_support_ram.addr_i)
 );
+
+bind imb_osd imb_formal_osd_mirror_sva u_formal_osd_mirror_sva (.*);
