@@ -1,20 +1,19 @@
 [tasks]
 time
 solved
-cover_time
-cover_solved
+cover_time cover_solved: cover
 
 [options]
 time: mode prove
 solved: mode bmc
 solved: depth 44
-cover_time cover_solved: mode cover
-cover_time cover_solved: depth 44
+cover: mode cover
+cover: depth 44
 
 [engines]
 time: abc pdr
 solved: abc bmc3
-cover_time cover_solved: smtbmc yices
+cover: smtbmc yices
 
 [script]
 time cover_time: read_slang -DIMB_SMALL -G PROPERTY=0 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
