@@ -1,6 +1,6 @@
 [tasks]
-time
-solved
+time cover_time: timing
+solved cover_solved: solving
 cover_time cover_solved: cover
 
 [options]
@@ -16,8 +16,8 @@ solved: abc bmc3
 cover: smtbmc yices
 
 [script]
-time cover_time: read_slang -DIMB_SMALL -G PROPERTY=0 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
-solved cover_solved: read_slang -DIMB_SMALL -G PROPERTY=1 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
+timing: read_slang -DIMB_SMALL -G PROPERTY=0 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
+solving: read_slang -DIMB_SMALL -G PROPERTY=1 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
 prep -top imb_formal_osd
 
 [files]
