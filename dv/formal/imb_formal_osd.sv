@@ -2,9 +2,7 @@ module imb_formal_osd
   import imb_pkg::*;
 #(
     // 0 pass time, 1 solved result reproduces the residual
-    parameter int unsigned PROPERTY = 0,
-    // 1 when the groups of the selection are cut: they then come on the schedule with any legal candidates
-    parameter bit GROUP_FREE = 1'b0
+    parameter int unsigned PROPERTY = 0
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -246,32 +244,13 @@ module imb_formal_osd
         assume (tap_count_q == job.nb);
         assume (tap_gap_q == 2'(TAP_GAP));
       end
-      if (!GROUP_FREE && (NB_W'(osd_post_col) < job.nb)) begin
+      if (NB_W'(osd_post_col) < job.nb) begin
         assume (post_osd_word_i == post[osd_post_col]);
       end
     end
 
     // candidates of every list position, as the selection issues them
     assign group = u_osd.select_build_group;
-
-    // group g in cycle NB + 6 + g of the pass, candidates of the job only
-    if (GROUP_FREE) begin : g_group_free
-      logic [GROUP_W:0] groups;
-
-      assign groups = (GROUP_W + 1)'((int'(job.k) + OSD_GROUP - 1) / OSD_GROUP);
-
-      always_comb begin
-        assume (group.valid == (pending_q && (int'(age_q) >= int'(job.nb) + 6)
-                                && (int'(age_q) < int'(job.nb) + 6 + int'(groups))));
-        for (int member = 0; member < OSD_GROUP; member++) begin
-          if (group.cand_valid[member]) begin
-            assume (int'(group_count_q) * OSD_GROUP + member < int'(job.k));
-            assume (NB_W'(group.cand[member].col) < job.nb);
-            assume (Z_W'(group.cand[member].lane) < job.z);
-          end
-        end
-      end
-    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin

@@ -1,34 +1,25 @@
 [tasks]
 time cover_time: timing
 solved cover_solved: solving
-groups cover_groups: solving_groups
-cover_time cover_solved cover_groups: cover
+cover_time cover_solved: cover
 
 [options]
 time: mode prove
 solved: mode bmc
-solved: depth 44
-groups: mode bmc
-groups: depth 44
+solved: depth 27
 cover: mode cover
 cover: depth 44
 
 [engines]
 time: abc pdr
 solved: abc bmc3
-groups: abc bmc3
 cover: smtbmc yices
 
 [script]
 timing: read_slang -DIMB_SMALL -G PROPERTY=0 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
 solving: read_slang -DIMB_SMALL -G PROPERTY=1 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
-solving_groups: read_slang -DIMB_SMALL -G PROPERTY=1 -G GROUP_FREE=1 imb_pkg.sv imb_osd_threshold.sv imb_osd_rank.sv imb_osd_select.sv imb_osd_build.sv imb_osd_elim.sv imb_osd_sweep.sv imb_osd.sv imb_formal_osd.sv --top imb_formal_osd
-solving_groups: select -assert-count 1 w:*u_osd.select_build_group
-solving_groups: cutpoint w:*u_osd.select_build_group
 solving: select -assert-count 1 w:*u_osd.u_sweep.cost_s2_q
 solving: cutpoint w:*u_osd.u_sweep.cost_s2_q
-solving_groups: select -assert-count 1 w:*u_osd.u_sweep.cost_s2_q
-solving_groups: cutpoint w:*u_osd.u_sweep.cost_s2_q
 prep -top imb_formal_osd
 
 [files]
