@@ -635,9 +635,9 @@ M10, M20, M24 and M25, and M11 and M30 survive it as equivalent rows.
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6). The same properties are
-written as concurrent SVA in dv/sva/imb_formal_mirror_sva.sv and run in every top-level test. dv/formal/README.rst
-lists the assumptions of each harness.
+``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6, K_MAX 6). The same
+properties are written as concurrent SVA in dv/sva/imb_formal_mirror_sva.sv and run in every top-level test.
+dv/formal/README.rst lists the assumptions of each harness.
 
 .. list-table::
    :header-rows: 1
@@ -670,6 +670,18 @@ lists the assumptions of each harness.
      - with no output backpressure the token of a job or final window follows within J(b), and a middle window is
        released within T(b) - 2 cycles, of the later of its hand-off and the previous release
      - full proof (abc pdr) on a fixed sliding test code at Z 2, 3 and 4 with an iteration cap of 2
+   * - ``latency_osd``
+     - as ``latency`` with OSD enabled, within J(b) + O(b) for a job or final window and T(b) + O(b) - 2 for a middle
+       window, with the post-processor replaced by a model that answers O(b) cycles after each start
+     - full proof (abc pdr) on the fixed sliding test code with OSD at Z 2, 3 and 4
+   * - ``core_order_osd``
+     - the order property of ``core_order`` with OSD frames, post-processor as in ``latency_osd``
+     - full proof (abc pdr), any valid bank with or without OSD and the sliding mode
+   * - ``osd``
+     - ``imb_osd`` presents a result exactly O(b) cycles after every start that is not aborted and no other result,
+       and the winner of a solved result reproduces the residual (H_S x* = r over the candidates it selected)
+     - full proof (abc pdr) of the time, bounded at depth 27 for the solved result (the first pass after reset with
+       NB 1 and K up to 3 or NB 2 and K 1, any MB, Z, L and slot table)
    * - ``ingest_handoff``
      - descriptors alternate windows, a middle window and a window that follows one are presented only when the
        decoder holds no window, a middle descriptor is no frame error and has outcome 0, the zero-syndrome flag matches
