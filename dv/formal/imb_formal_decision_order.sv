@@ -2,7 +2,6 @@ module imb_formal_decision_order
   import imb_pkg::*;
 (
     input logic            clk_i,
-    input logic            rst_ni,
     input bank_cfg_array_t store_cfg_i,
     input core_token_t     core_decision_token_i,
     input logic            core_decision_token_valid_i,
@@ -23,9 +22,20 @@ module imb_formal_decision_order
   logic                           m_axis_tlast;
   stats_event_t                   decision_stats_event;
 
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  logic rst_n;
+
+  assign rst_n = started_q;
+
   imb_decision u_decision (
       .clk_i                      (clk_i),
-      .rst_ni                     (rst_ni),
+      .rst_ni                     (rst_n),
       .store_cfg_i                (store_cfg_i),
       .core_decision_token_i      (core_decision_token_i),
       .core_decision_token_valid_i(core_decision_token_valid_i),
@@ -40,17 +50,6 @@ module imb_formal_decision_order
       .decision_stats_event_o     (decision_stats_event)
   );
 
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
-
   // token handshake held until taken
   logic        token_wait_q;
   core_token_t token_last_q;
@@ -58,8 +57,8 @@ module imb_formal_decision_order
 
   assign token_take = core_decision_token_valid_i && decision_core_token_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       token_wait_q <= 1'b0;
       token_last_q <= '0;
     end else begin
@@ -85,8 +84,8 @@ module imb_formal_decision_order
   assign beat_out = m_axis_tvalid && m_axis_tready_i;
   assign pending_next = pending_q + PENDING_W'(token_take) - PENDING_W'(beat_out);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       pending_q <= '0;
     end else begin
       pending_q <= pending_next;
@@ -113,8 +112,8 @@ module imb_formal_decision_order
   assign watch_status = watch_armed_q ? watch_status_q : core_decision_token_i.status;
   assign watch_hit = watch_live && beat_out && (watch_ahead == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       watch_armed_q <= 1'b0;
       watch_done_q <= 1'b0;
       watch_ahead_q <= '0;
@@ -140,8 +139,8 @@ module imb_formal_decision_order
   // cycles with a job inside and nothing presented
   logic [STALL_W-1:0] stall_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       stall_q <= '0;
     end else if ((pending_q != '0) && !m_axis_tvalid) begin
       stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
@@ -154,8 +153,8 @@ module imb_formal_decision_order
   logic                   beat_wait_q;
   logic [AXIS_DATA_W-1:0] beat_last_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       beat_wait_q <= 1'b0;
       beat_last_q <= '0;
     end else begin
@@ -166,7 +165,7 @@ module imb_formal_decision_order
 
   // properties
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       assert (!beat_out || (pending_q != '0) || token_take);
       assert (pending_q <= PENDING_W'(OUT_FIFO_DEPTH));
       assert (!watch_hit || (beat.tag == watch_tag));
@@ -181,7 +180,7 @@ module imb_formal_decision_order
 
   // reachability
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       cover (watch_hit && (pending_q == PENDING_W'(OUT_FIFO_DEPTH)) && (beat.status == 2'(STATUS_TIMEOUT)));
     end
   end

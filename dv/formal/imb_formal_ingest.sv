@@ -2,7 +2,6 @@ module imb_formal_ingest
   import imb_pkg::*;
 (
     input logic                                      clk_i,
-    input logic                                      rst_ni,
     input logic                                      s_axis_tvalid_i,
     input logic            [      AXIS_DATA_W-1:0]   s_axis_tdata_i,
     input logic            [          TUSER_W-1:0]   s_axis_tuser_i,
@@ -48,9 +47,9 @@ module imb_formal_ingest
     started_q <= 1'b1;
   end
 
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  logic rst_n;
+
+  assign rst_n = started_q;
 
   // configuration, constant over the whole trace
   bank_cfg_array_t cfg_last_q;
@@ -78,7 +77,7 @@ module imb_formal_ingest
 
   imb_ingest u_ingest (
       .clk_i                   (clk_i),
-      .rst_ni                  (rst_ni),
+      .rst_ni                  (rst_n),
       .s_axis_tvalid_i         (s_axis_tvalid_i),
       .s_axis_tready_o         (s_axis_tready),
       .s_axis_tdata_i          (s_axis_tdata_i),
@@ -126,8 +125,8 @@ module imb_formal_ingest
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       core_held_q <= '0;
       core_middle_q <= 1'b0;
       core_window_q <= 1'b0;
@@ -211,7 +210,7 @@ module imb_formal_ingest
 
   // hand-off guarantees the decoder proofs assume
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       assert (!ingest_core_desc_valid || (ingest_core_desc.window == next_window_q));
       assert (!(ingest_core_desc_valid && ingest_core_desc.middle)
               || (!ingest_core_desc.frame_error && (ingest_core_desc.outcome == '0)
@@ -228,7 +227,7 @@ module imb_formal_ingest
 
   // a window held by the decoder does not change
   always_comb begin
-    if (rst_ni && started_q) begin
+    if (rst_n && started_q) begin
       for (int window = 0; window < WINDOWS; window++) begin
         assert (!core_held_q[window] || window_stable[window]);
       end
@@ -236,7 +235,7 @@ module imb_formal_ingest
   end
 
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       cover (desc_take && attempt_open_q && !ingest_core_desc.frame_error
              && !ingest_core_desc.middle);
       cover (desc_take && attempt_open_q && ingest_core_desc.middle);

@@ -2,7 +2,6 @@ module imb_formal_store_hold
   import imb_pkg::*;
 (
     input logic              clk_i,
-    input logic              rst_ni,
     input cfg_req_t          regfile_store_cfg_req_i,
     input logic              regfile_store_commit_i,
     input bank_event_t       ingest_store_bind_i,
@@ -25,9 +24,20 @@ module imb_formal_store_hold
   logic            [    LLR_ROW_W-1:0]               store_core_llr_rdata;
   logic            [SUPPORT_ROW_W-1:0]               store_conf_support_rdata;
 
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  logic rst_n;
+
+  assign rst_n = started_q;
+
   imb_code_store u_code_store (
       .clk_i                     (clk_i),
-      .rst_ni                    (rst_ni),
+      .rst_ni                    (rst_n),
       .regfile_store_cfg_req_i   (regfile_store_cfg_req_i),
       .store_regfile_cfg_rsp_o   (store_regfile_cfg_rsp),
       .regfile_store_commit_i    (regfile_store_commit_i),
@@ -55,25 +65,14 @@ module imb_formal_store_hold
   assign support_write = u_code_store.u_support_ram.req_i && u_code_store.u_support_ram.we_i;
   assign support_addr = u_code_store.u_support_ram.addr_i;
 
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
-
   // configuration access held until done, then one idle cycle
   logic     cfg_wait_q;
   logic     cfg_done_q;
   cfg_req_t cfg_last_q;
   logic     commit_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       cfg_wait_q <= 1'b0;
       cfg_done_q <= 1'b0;
       cfg_last_q <= '0;
@@ -114,8 +113,8 @@ module imb_formal_store_hold
     assign release_hit = decision_store_release_i.valid
                          && (decision_store_release_i.bank == BANK_W'(bank));
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         jobs_q[bank] <= '0;
       end else begin
         jobs_q[bank] <= jobs_q[bank] + JOBS_W'(bind_hit) - JOBS_W'(release_hit);
@@ -168,7 +167,7 @@ module imb_formal_store_hold
   // properties
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_check
     always_comb begin
-      if (rst_ni && started_q) begin
+      if (rst_n && started_q) begin
         assert ((jobs_q[bank] == '0) || (watch_value[bank] == watch_value_q[bank]));
         assert (!(bank_in_use[bank] && llr_write && (llr_addr[BANK_ROW_BIT] == BANK_W'(bank))));
         assert (!(bank_in_use[bank] && support_write
@@ -179,7 +178,7 @@ module imb_formal_store_hold
 
   // reachability
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       cover (store_regfile_status.commit_done && (jobs_total != '0));
     end
   end
