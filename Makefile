@@ -79,16 +79,26 @@ coverage: vectors random-vectors
 	$(PYTHON) dv/coverage_report.py --build $(BUILD)/coverage --vectors $(VECTORS) --seed $(SEED) --verilator-size $(COVERAGE_SIZES) \
 		--random-vectors $(RANDOM_VECTORS) --timeout $(RANDOM_TIMEOUT) $(SIM_JOBS_OPTION)
 
-# proofs at the reduced build; a failed, undecided or unreached result fails the target
-FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# proofs at the reduced build, one target per task (formal-FILE.TASK), and one per file that runs all its
+# tasks; a failed, undecided or unreached result fails the target
+FORMAL_FILES := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+formal_tasks = $(sort $(shell awk '/^\[/ { tasks = ($$0 == "[tasks]"); next } tasks { sub(/:.*/, ""); print }' $(1)))
+FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),$(addprefix $(file).,$(call formal_tasks,dv/formal/$(file).sby)))
 
-.PHONY: $(FORMAL_PROOFS:%=formal-%)
+# make -j starts the tasks in this order, the longest first
+FORMAL_FIRST := converged.prove_z3 converged.prove_z4 converged.prove_z2 core_order.order latency.prove_z3 \
+                latency.prove_z4 latency.prove_z2 core_order.progress store_hold.prove core_idle.prove
+FORMAL_ORDER := $(filter $(FORMAL_TASKS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
-formal: $(FORMAL_PROOFS:%=formal-%)
+.PHONY: $(FORMAL_FILES:%=formal-%) $(FORMAL_TASKS:%=formal-%)
 
-$(FORMAL_PROOFS:%=formal-%): formal-%: dv/formal/%.sby
+formal: $(FORMAL_ORDER:%=formal-%)
+
+$(foreach file,$(FORMAL_FILES),$(eval formal-$(file): $(filter formal-$(file).%,$(FORMAL_ORDER:%=formal-%))))
+
+$(FORMAL_TASKS:%=formal-%): formal-%:
 	mkdir -p $(BUILD)/formal
-	sby -f --prefix $(BUILD)/formal/$* $<
+	sby -f --prefix $(BUILD)/formal/$(basename $*) dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
 # longer proofs, outside ci for their run time
 FORMAL_EXTRA := $(basename $(notdir $(wildcard dv/formal/extra/*.sby)))
