@@ -11,7 +11,8 @@ cover: depth 40
 
 [engines]
 order: abc pdr
-progress: abc pdr
+# constant and stuck flops of the fixed code are swept out before the proof
+progress: abc scleanup; pdr
 cover: smtbmc yices
 
 [script]

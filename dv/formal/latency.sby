@@ -11,7 +11,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+# constant and stuck flops of the fixed code are swept out before the proof
+prove: abc scleanup; pdr
 cover: smtbmc yices
 
 [script]
