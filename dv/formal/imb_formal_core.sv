@@ -145,9 +145,11 @@ module imb_formal_core
     started_q <= 1'b1;
   end
 
-  logic rst_n;
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
 
-  assign rst_n = started_q;
+  assign rst_ni = started_q;
 
   // configuration, constant over the whole trace
   bank_cfg_array_t                           store_cfg;
@@ -199,7 +201,7 @@ module imb_formal_core
 
   imb_core u_core (
       .clk_i                      (clk_i),
-      .rst_ni                     (rst_n),
+      .rst_ni                     (rst_ni),
       .store_cfg_i                (store_cfg),
       .ingest_core_desc_i         (ingest_core_desc_i),
       .ingest_core_desc_valid_i   (ingest_core_desc_valid_i),
@@ -225,7 +227,7 @@ module imb_formal_core
 
   imb_confidence u_confidence (
       .clk_i                     (clk_i),
-      .rst_ni                    (rst_n),
+      .rst_ni                    (rst_ni),
       .core_conf_start_i         (core_conf_start),
       .conf_core_result_o        (conf_core_result),
       .conf_core_post_col_o      (conf_core_post_col),
@@ -253,8 +255,8 @@ module imb_formal_core
   logic      desc_wait_q;
   job_desc_t desc_last_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       desc_wait_q <= 1'b0;
       desc_last_q <= '0;
     end else begin
@@ -284,8 +286,8 @@ module imb_formal_core
   logic [CARRY_COUNT_W-1:0] carry_count_q;
   logic                     conf_open_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       held_q <= '0;
       next_window_q <= 1'b0;
       window_used_q <= '0;
@@ -310,8 +312,8 @@ module imb_formal_core
   end
 
   // descriptor in the decoder and its carry rows
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       decode_window_q <= 1'b0;
       decode_middle_q <= 1'b0;
       decode_bank_q <= 1'b0;
@@ -327,8 +329,8 @@ module imb_formal_core
   end
 
   // confidence pass of the window in the decoder, started and not yet returned
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       conf_open_q <= 1'b0;
     end else if (desc_take) begin
       conf_open_q <= 1'b0;
@@ -449,8 +451,8 @@ module imb_formal_core
   core_token_t token_last_q;
   logic        token_first;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       token_wait_q  <= 1'b0;
       token_shown_q <= 1'b0;
       token_last_q  <= '0;
@@ -485,8 +487,8 @@ module imb_formal_core
   assign watch_hit = watch_live && window_release && (watch_ahead == '0);
   assign watch_age = watch_armed_q ? watch_age_q : '0;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       watch_armed_q <= 1'b0;
       watch_done_q  <= 1'b0;
       watch_ahead_q <= '0;
@@ -548,8 +550,8 @@ module imb_formal_core
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         stall_q <= '0;
       end else if (((held_q != '0) || ingest_core_desc_valid_i) && !core_decision_token_valid
                    && !window_release) begin
@@ -561,7 +563,7 @@ module imb_formal_core
 
     // releases and tokens in descriptor order, a token for every window but a middle one
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         assert (!window_release || (held_q != '0));
         assert (!token_take || (window_release
                                 && (core_ingest_release.window == core_decision_token.window)));
@@ -582,14 +584,14 @@ module imb_formal_core
 
     // a middle window is finished before the next descriptor is taken
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         assert (!desc_take || (window_middle_q == '0));
       end
     end
 
     // carry rows of a middle window, in order, into the other buffer, before its release
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         assert (!core_ingest_carry.valid || (window_middle_q[decode_window_q]
                                              && (core_ingest_carry.window != decode_window_q)));
         assert (!core_ingest_carry.valid
@@ -607,14 +609,14 @@ module imb_formal_core
 
     // confidence pass over the committed block-columns of a middle window
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         assert (!core_conf_start.valid
                 || (((core_conf_start.col_mask ^ col_mask_expected) & decode_columns) == '0));
       end
     end
 
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
                && core_decision_token.converged && (core_decision_token.iterations != '0));
         cover (watch_hit && watch_desc.middle && (carry_rows(decode_cfg) == CARRY_COUNT_W'(2)));
@@ -660,14 +662,14 @@ module imb_formal_core
     end
 
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         assert (!(token_first && (core_decision_token.status == STATUS_DECODED)
                   && core_decision_token.converged) || syndrome_match);
       end
     end
 
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         cover (token_first && (core_decision_token.status == STATUS_DECODED)
                && core_decision_token.converged && (core_decision_token.iterations != '0)
                && (token_syndrome != '0));
@@ -682,13 +684,13 @@ module imb_formal_core
                                            : store_job_cycles[watch_desc.bank];
 
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         assert (!watch_live || (CYCLES_W'(watch_age) <= watch_bound));
       end
     end
 
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
                && !core_decision_token.converged);
         cover (watch_hit && watch_desc.middle);
@@ -725,7 +727,7 @@ module imb_formal_core
 
     // an idle core holds nothing of its last job but data
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         assert (!core_idle || (pipe_empty && !u_core.init_wr_valid_q && !u_core.conf_start_q.valid
                                && !core_decision_token_valid));
         // and no carry sweep or carry write of a middle window
@@ -739,7 +741,7 @@ module imb_formal_core
     end
 
     always_comb begin
-      if (rst_n) begin
+      if (rst_ni) begin
         cover (desc_take && !ingest_core_desc_i.frame_error && u_core.conf_busy_q);
       end
     end

@@ -29,13 +29,15 @@ module imb_formal_decision_order
     started_q <= 1'b1;
   end
 
-  logic rst_n;
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
 
-  assign rst_n = started_q;
+  assign rst_ni = started_q;
 
   imb_decision u_decision (
       .clk_i                      (clk_i),
-      .rst_ni                     (rst_n),
+      .rst_ni                     (rst_ni),
       .store_cfg_i                (store_cfg_i),
       .core_decision_token_i      (core_decision_token_i),
       .core_decision_token_valid_i(core_decision_token_valid_i),
@@ -57,8 +59,8 @@ module imb_formal_decision_order
 
   assign token_take = core_decision_token_valid_i && decision_core_token_ready;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       token_wait_q <= 1'b0;
       token_last_q <= '0;
     end else begin
@@ -84,8 +86,8 @@ module imb_formal_decision_order
   assign beat_out = m_axis_tvalid && m_axis_tready_i;
   assign pending_next = pending_q + PENDING_W'(token_take) - PENDING_W'(beat_out);
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       pending_q <= '0;
     end else begin
       pending_q <= pending_next;
@@ -112,8 +114,8 @@ module imb_formal_decision_order
   assign watch_status = watch_armed_q ? watch_status_q : core_decision_token_i.status;
   assign watch_hit = watch_live && beat_out && (watch_ahead == '0);
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       watch_armed_q <= 1'b0;
       watch_done_q <= 1'b0;
       watch_ahead_q <= '0;
@@ -139,8 +141,8 @@ module imb_formal_decision_order
   // cycles with a job inside and nothing presented
   logic [STALL_W-1:0] stall_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       stall_q <= '0;
     end else if ((pending_q != '0) && !m_axis_tvalid) begin
       stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
@@ -153,8 +155,8 @@ module imb_formal_decision_order
   logic                   beat_wait_q;
   logic [AXIS_DATA_W-1:0] beat_last_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       beat_wait_q <= 1'b0;
       beat_last_q <= '0;
     end else begin
@@ -165,7 +167,7 @@ module imb_formal_decision_order
 
   // properties
   always_comb begin
-    if (rst_n) begin
+    if (rst_ni) begin
       assert (!beat_out || (pending_q != '0) || token_take);
       assert (pending_q <= PENDING_W'(OUT_FIFO_DEPTH));
       assert (!watch_hit || (beat.tag == watch_tag));
@@ -180,7 +182,7 @@ module imb_formal_decision_order
 
   // reachability
   always_comb begin
-    if (rst_n) begin
+    if (rst_ni) begin
       cover (watch_hit && (pending_q == PENDING_W'(OUT_FIFO_DEPTH)) && (beat.status == 2'(STATUS_TIMEOUT)));
     end
   end

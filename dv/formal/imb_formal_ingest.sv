@@ -47,9 +47,11 @@ module imb_formal_ingest
     started_q <= 1'b1;
   end
 
-  logic rst_n;
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
 
-  assign rst_n = started_q;
+  assign rst_ni = started_q;
 
   // configuration, constant over the whole trace
   bank_cfg_array_t cfg_last_q;
@@ -77,7 +79,7 @@ module imb_formal_ingest
 
   imb_ingest u_ingest (
       .clk_i                   (clk_i),
-      .rst_ni                  (rst_n),
+      .rst_ni                  (rst_ni),
       .s_axis_tvalid_i         (s_axis_tvalid_i),
       .s_axis_tready_o         (s_axis_tready),
       .s_axis_tdata_i          (s_axis_tdata_i),
@@ -125,8 +127,8 @@ module imb_formal_ingest
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       core_held_q <= '0;
       core_middle_q <= 1'b0;
       core_window_q <= 1'b0;
@@ -210,7 +212,7 @@ module imb_formal_ingest
 
   // hand-off guarantees the decoder proofs assume
   always_comb begin
-    if (rst_n) begin
+    if (rst_ni) begin
       assert (!ingest_core_desc_valid || (ingest_core_desc.window == next_window_q));
       assert (!(ingest_core_desc_valid && ingest_core_desc.middle)
               || (!ingest_core_desc.frame_error && (ingest_core_desc.outcome == '0)
@@ -227,7 +229,7 @@ module imb_formal_ingest
 
   // a window held by the decoder does not change
   always_comb begin
-    if (rst_n && started_q) begin
+    if (rst_ni && started_q) begin
       for (int window = 0; window < WINDOWS; window++) begin
         assert (!core_held_q[window] || window_stable[window]);
       end
@@ -235,7 +237,7 @@ module imb_formal_ingest
   end
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_ni) begin
       cover (desc_take && attempt_open_q && !ingest_core_desc.frame_error
              && !ingest_core_desc.middle);
       cover (desc_take && attempt_open_q && ingest_core_desc.middle);

@@ -31,13 +31,15 @@ module imb_formal_store_hold
     started_q <= 1'b1;
   end
 
-  logic rst_n;
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
 
-  assign rst_n = started_q;
+  assign rst_ni = started_q;
 
   imb_code_store u_code_store (
       .clk_i                     (clk_i),
-      .rst_ni                    (rst_n),
+      .rst_ni                    (rst_ni),
       .regfile_store_cfg_req_i   (regfile_store_cfg_req_i),
       .store_regfile_cfg_rsp_o   (store_regfile_cfg_rsp),
       .regfile_store_commit_i    (regfile_store_commit_i),
@@ -71,8 +73,8 @@ module imb_formal_store_hold
   cfg_req_t cfg_last_q;
   logic     commit_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       cfg_wait_q <= 1'b0;
       cfg_done_q <= 1'b0;
       cfg_last_q <= '0;
@@ -113,8 +115,8 @@ module imb_formal_store_hold
     assign release_hit = decision_store_release_i.valid
                          && (decision_store_release_i.bank == BANK_W'(bank));
 
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
         jobs_q[bank] <= '0;
       end else begin
         jobs_q[bank] <= jobs_q[bank] + JOBS_W'(bind_hit) - JOBS_W'(release_hit);
@@ -167,7 +169,7 @@ module imb_formal_store_hold
   // properties
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_check
     always_comb begin
-      if (rst_n && started_q) begin
+      if (rst_ni && started_q) begin
         assert ((jobs_q[bank] == '0) || (watch_value[bank] == watch_value_q[bank]));
         assert (!(bank_in_use[bank] && llr_write && (llr_addr[BANK_ROW_BIT] == BANK_W'(bank))));
         assert (!(bank_in_use[bank] && support_write
@@ -178,7 +180,7 @@ module imb_formal_store_hold
 
   // reachability
   always_comb begin
-    if (rst_n) begin
+    if (rst_ni) begin
       cover (store_regfile_status.commit_done && (jobs_total != '0));
     end
   end
