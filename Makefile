@@ -86,8 +86,9 @@ formal_tasks = $(sort $(shell awk '/^\[/ { tasks = ($$0 == "[tasks]"); next } ta
 FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),$(addprefix $(file).,$(call formal_tasks,dv/formal/$(file).sby)))
 
 # make -j starts the tasks in this order, the longest first
-FORMAL_FIRST := converged.prove_z3 converged.prove_z4 converged.prove_z2 core_order.order latency.prove_z3 \
-                latency.prove_z4 latency.prove_z2 core_order.progress store_hold.prove core_idle.prove
+FORMAL_FIRST := converged.prove_z3 core_order.order core_idle.prove converged.bmc_z4 store_hold.prove \
+                core_order.progress ingest_handoff.prove converged.bmc_z2 latency.prove_z3 latency.prove_z4 \
+                latency.prove_z2
 FORMAL_ORDER := $(filter $(FORMAL_TASKS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: $(FORMAL_FILES:%=formal-%) $(FORMAL_TASKS:%=formal-%)

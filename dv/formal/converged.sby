@@ -11,7 +11,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-bmc: abc bmc3
+# constant and stuck flops of the fixed code are swept out before the search
+bmc: abc scleanup; bmc3
 prove: abc pdr
 cover: smtbmc yices
 
