@@ -128,6 +128,9 @@ def main():
         print("mutants: no row of an enabled unit")
         return 1
 
+    # Rows expected to survive run every one of their tests, so they start first and do not end the run alone.
+    rows.sort(key=lambda row: row["id"] not in equivalent and row["id"] not in waivers)
+
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, state, test in pool.map(lambda row: run_row(row, build, vectors), rows):
