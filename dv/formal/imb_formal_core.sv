@@ -19,7 +19,6 @@ module imb_formal_core
     parameter int unsigned TEST_K = 5
 ) (
     input logic                                 clk_i,
-    input logic                                 rst_ni,
     input bank_cfg_array_t                      free_cfg_i,
     input job_desc_t                            ingest_core_desc_i,
     input logic                                 ingest_core_desc_valid_i,
@@ -175,9 +174,11 @@ module imb_formal_core
     started_q <= 1'b1;
   end
 
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
+
+  assign rst_ni = started_q;
 
   // configuration, constant over the whole trace
   bank_cfg_array_t                           store_cfg;

@@ -2,7 +2,6 @@ module imb_formal_decision_order
   import imb_pkg::*;
 (
     input logic            clk_i,
-    input logic            rst_ni,
     input bank_cfg_array_t store_cfg_i,
     input core_token_t     core_decision_token_i,
     input logic            core_decision_token_valid_i,
@@ -23,6 +22,19 @@ module imb_formal_decision_order
   logic                           m_axis_tlast;
   stats_event_t                   decision_stats_event;
 
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
+
+  assign rst_ni = started_q;
+
   imb_decision u_decision (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
@@ -39,17 +51,6 @@ module imb_formal_decision_order
       .m_axis_tlast_o             (m_axis_tlast),
       .decision_stats_event_o     (decision_stats_event)
   );
-
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
 
   // token handshake held until taken
   logic        token_wait_q;

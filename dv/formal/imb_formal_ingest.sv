@@ -2,7 +2,6 @@ module imb_formal_ingest
   import imb_pkg::*;
 (
     input logic                                      clk_i,
-    input logic                                      rst_ni,
     input logic                                      s_axis_tvalid_i,
     input logic            [      AXIS_DATA_W-1:0]   s_axis_tdata_i,
     input logic            [          TUSER_W-1:0]   s_axis_tuser_i,
@@ -48,9 +47,11 @@ module imb_formal_ingest
     started_q <= 1'b1;
   end
 
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
+
+  assign rst_ni = started_q;
 
   // configuration, constant over the whole trace
   bank_cfg_array_t cfg_last_q;

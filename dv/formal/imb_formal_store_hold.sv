@@ -2,7 +2,6 @@ module imb_formal_store_hold
   import imb_pkg::*;
 (
     input logic              clk_i,
-    input logic              rst_ni,
     input cfg_req_t          regfile_store_cfg_req_i,
     input logic              regfile_store_commit_i,
     input bank_event_t       ingest_store_bind_i,
@@ -24,6 +23,19 @@ module imb_formal_store_hold
   logic            [        BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
   logic            [    LLR_ROW_W-1:0]               store_core_llr_rdata;
   logic            [SUPPORT_ROW_W-1:0]               store_conf_support_rdata;
+
+  // reset in the first cycle only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // Reset is driven rather than assumed, so that every flop with a reset
+  // starts from its reset value and the sweep before a proof can fold it.
+  logic rst_ni;
+
+  assign rst_ni = started_q;
 
   imb_code_store u_code_store (
       .clk_i                     (clk_i),
@@ -54,17 +66,6 @@ module imb_formal_store_hold
   assign llr_addr = u_code_store.u_llr_ram.addr_i;
   assign support_write = u_code_store.u_support_ram.req_i && u_code_store.u_support_ram.we_i;
   assign support_addr = u_code_store.u_support_ram.addr_i;
-
-  // reset in the first cycle only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    assume (rst_ni == started_q);
-  end
 
   // configuration access held until done, then one idle cycle
   logic     cfg_wait_q;
