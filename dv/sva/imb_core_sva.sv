@@ -71,7 +71,8 @@ module imb_core_sva
     /* verilator lint_off UNUSEDSIGNAL */
     input bank_cfg_t job_cfg_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic      post_core_wb_flip_s4
+    input logic      post_core_wb_flip_s4,
+    input logic      osd_done
 );
 
   localparam int unsigned AGE_W = $clog2(PIPE_DEPTH + 1);
@@ -774,5 +775,13 @@ module imb_core_sva
   c_attempt_expiry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     token_first && middle_seen_q && (core_decision_token_o.status == STATUS_TIMEOUT));
+
+  // the pass result is held only once the decoder has taken it
+  a_osd_done_after_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      osd_done
+  ) |-> $past(
+      osd_result_taken
+  ));
 
 endmodule

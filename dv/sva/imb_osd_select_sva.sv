@@ -14,7 +14,9 @@ module imb_osd_select_sva
     input logic       [OSD_COUNT_W-1:0] record_count_q,
     input logic                         walk_s1_valid_q,
     input lane_mask_t                   tie_s1,
-    input lane_mask_t                   select_s1
+    input lane_mask_t                   select_s1,
+    input logic       [    OSD_KEY_W:0] threshold_key,
+    input logic       [    OSD_K_W-1:0] threshold_ties
 );
 
   localparam int unsigned AGE_W = NB_W + 4;
@@ -266,5 +268,11 @@ module imb_osd_select_sva
   c_abort_in_walk :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     osd_select_abort_i && select_store_support_req_o.valid);
+
+  // a threshold that is a key value admits at least one column of that key
+  a_threshold_ties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      osd_select_start_i.valid
+  ) && !threshold_key[OSD_KEY_W] |-> threshold_ties != '0);
 
 endmodule
