@@ -688,26 +688,87 @@ the rest on the reduced build), runs the unit testbenches, merges the results, s
 the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
 lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
 
-.. list-table:: Coverage (``make coverage`` in the final run of ``.ci/run``, seed 1, random seeds 1 to 8)
+.. list-table:: Coverage of the design with the post-processor (``make coverage SIM_JOBS=3``, seed 1, random seeds 1 to 8)
    :header-rows: 1
 
    * - Runs
      - Lines
      - Branches
    * - merged: reduced build, full-size build and unit testbenches
-     - 100% (938 of 938)
-     - 100% (665 of 665)
+     - 100% (1,565 of 1,565)
+     - 100% (954 of 954)
    * - full-size build alone
-     - 98.9% (928 of 938)
-     - 98.9% (658 of 665)
+     - 99.0% (1,549 of 1,565)
+     - 98.7% (942 of 954)
 
-All 55 cover properties of the checkers were hit, among them a carry written in the cycle in which ingest writes the
-same buffer, an overrun, a flush with a middle window of the attempt behind it and the timeout of the final window of
-an attempt. The branch of the posterior unit that loads a prior of -128 as -127, the one branch missed in release 1.0,
-is now hit. The cover of a check-node clear with layers in flight was replaced by an assertion that no clear meets a
-layer in flight, because the core starts a job only with an empty pipeline (the ``core_idle`` proof). In that run
-the exclusions still named the line numbers of release 1.0, so the report stopped at the first one. The figures above
-are the report of the same run's coverage data with the exclusions moved to their lines (``--no-run``).
+The figures above are from the 92 runs that had ended when the eight random seeds were still running, scored with
+``--no-run``. The complete run is pending.
+
+dv/coverage_waivers.txt holds nine exclusions. The seven of the sliding-window release name the same statements as
+before at their lines in the design with the post-processor. The recovery arm of the decoder core's state register
+now stands for code 7 alone, because the OSD state is the seventh named state, and the bound of the remaining-time
+sum includes O(b) at the largest field values (1,176 cycles a term). The two new exclusions are the odd-width fold of
+the lane adder trees in the OSD selection and threshold units, which is never taken because Z_MAX is a power of two
+in both builds.
+
+The full-size build alone misses the abort paths of the OSD sequencer and selection and the expiry and drain arms of
+the decoder core, because the expiry, flush and reset tests of OSD run on the reduced build. It also misses the
+odd-width fold of the rank unit's adder tree and the range test of the sweep's last group, which K_MAX 6 of the
+reduced build takes and K_MAX 32 does not.
+
+Every OSD cover point of the plan was hit. The cover properties of the post-processor are listed below with their
+hits in the merged data.
+
+.. list-table:: OSD cover properties
+   :header-rows: 1
+
+   * - Cover property
+     - Event
+     - Hits
+   * - ``c_residual_outside_span``
+     - a pass ends with the residual outside the span of the candidates (OSD fails)
+     - 202
+   * - ``c_winner_not_x0``
+     - a solved pass is won by a flipped solution rather than x0
+     - 25
+   * - ``c_winner_x0``
+     - a solved pass is won by x0
+     - 376
+   * - ``c_nonpivot_in_list``
+     - an elimination step finds no new pivot
+     - 1,373
+   * - ``c_tie_refused``
+     - a lane with the threshold key is refused in the second walk, so t* is admitted only in part
+     - 2,496
+   * - ``c_tie_split_in_word``
+     - lanes with the threshold key are admitted and refused in the same posterior word
+     - 437
+   * - ``c_osd_middle_window``
+     - OSD starts on a middle window of a sliding attempt
+     - 99
+   * - ``c_osd_middle_failed``
+     - a failed OSD result is taken in a middle window
+     - 66
+   * - ``c_osd_final_window``
+     - an OSD result is taken in the final window of an attempt that had middle windows
+     - 33
+   * - ``c_abort_in_load``
+     - expiry while candidate groups are issued and built
+     - 2
+   * - ``c_abort_in_elimination``
+     - expiry during the elimination steps
+     - 7
+   * - ``c_abort_after_elimination``
+     - expiry after the elimination result, in the sweep, the patch or the result hold
+     - 28
+
+The tie covers are in the select checker (imb_osd_select_sva), the window covers in the decoder core checker
+(imb_core_sva) and the others in the post-processor checker (imb_osd_sva). The OSD tests never reach ``c_winner_not_x0``, because all their keys are 0 and every solution
+costs 0, so x0 wins each tie. It is reached by the OSD model replays (``replay_osd_dependent``,
+``replay_osd_order`` and others) and by the random regression.
+
+The cover of a check-node clear with layers in flight was replaced by an assertion that no clear meets a layer in
+flight, because the core starts a job only with an empty pipeline (the ``core_idle`` proof).
 
 Sign-off
 --------
