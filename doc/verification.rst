@@ -701,8 +701,10 @@ lines or of branches. The report gives the figure of the full-size build alone o
      - 99.0% (1,549 of 1,565)
      - 98.7% (942 of 954)
 
-The figures above are from the 92 runs that had ended when the eight random seeds were still running, scored with
-``--no-run``. The complete run is pending.
+All 99 runs passed. The run took 4,407 s of wall time on the shared 8-core machine (load average 15 to 24), vectors
+included, and each random seed took 880 to 1,260 s with three runs in parallel. The run read the exclusions before
+the two for the OSD adder trees were added, so its own report gives 954 of 956 branches (99.8%). The figures above
+are the same data scored again with ``--no-run``.
 
 dv/coverage_waivers.txt holds nine exclusions. The seven of the sliding-window release name the same statements as
 before at their lines in the design with the post-processor. The recovery arm of the decoder core's state register
@@ -716,7 +718,9 @@ the decoder core, because the expiry, flush and reset tests of OSD run on the re
 odd-width fold of the rank unit's adder tree and the range test of the sweep's last group, which K_MAX 6 of the
 reduced build takes and K_MAX 32 does not.
 
-Every OSD cover point of the plan was hit. The cover properties of the post-processor are listed below with their
+Of the 86 cover properties of the checkers 85 were hit, every OSD cover point of the plan among them. The cover of
+a carry written in the cycle in which ingest takes a beat into the same window buffer (imb_ingest_sva) was not hit.
+The cover properties of the post-processor are listed below with their
 hits in the merged data.
 
 .. list-table:: OSD cover properties
@@ -727,31 +731,31 @@ hits in the merged data.
      - Hits
    * - ``c_residual_outside_span``
      - a pass ends with the residual outside the span of the candidates (OSD fails)
-     - 202
+     - 1,405
    * - ``c_winner_not_x0``
      - a solved pass is won by a flipped solution rather than x0
-     - 25
+     - 26
    * - ``c_winner_x0``
      - a solved pass is won by x0
-     - 376
+     - 655
    * - ``c_nonpivot_in_list``
      - an elimination step finds no new pivot
-     - 1,373
+     - 4,581
    * - ``c_tie_refused``
      - a lane with the threshold key is refused in the second walk, so t* is admitted only in part
-     - 2,496
+     - 5,451
    * - ``c_tie_split_in_word``
      - lanes with the threshold key are admitted and refused in the same posterior word
-     - 437
+     - 775
    * - ``c_osd_middle_window``
      - OSD starts on a middle window of a sliding attempt
-     - 99
+     - 1,055
    * - ``c_osd_middle_failed``
      - a failed OSD result is taken in a middle window
-     - 66
+     - 872
    * - ``c_osd_final_window``
      - an OSD result is taken in the final window of an attempt that had middle windows
-     - 33
+     - 332
    * - ``c_abort_in_load``
      - expiry while candidate groups are issued and built
      - 2
