@@ -673,7 +673,8 @@ dv/formal/README.rst lists the assumptions of each harness.
    * - ``latency_osd``
      - as ``latency`` with OSD enabled, within J(b) + O(b) for a job or final window and T(b) + O(b) - 2 for a middle
        window, with the post-processor replaced by a model that answers O(b) cycles after each start
-     - full proof (abc pdr) on the fixed sliding test code with OSD at Z 2, 3 and 4
+     - bounded at depth 90 (the first window after reset) on the fixed sliding test code with OSD at Z 2, 3 and 4;
+       the full proofs run in ``make formal-extra`` and had not finished after 75 minutes
    * - ``core_order_osd``
      - the order property of ``core_order`` with OSD frames, post-processor as in ``latency_osd``
      - full proof (abc pdr), any valid bank with or without OSD and the sliding mode
@@ -688,8 +689,9 @@ dv/formal/README.rst lists the assumptions of each harness.
        the window, and a window held by the decoder does not change
      - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode
 
-Every proof passed in the final run of ``.ci/run`` (2,623 s of wall time), and the full convergence proof at Z 3
-sets its length.
+Every proof passed in the final run of ``.ci/run`` before OSD (2,623 s of wall time), and the full convergence
+proof at Z 3 sets its length. On the design with OSD the tasks listed in dv/formal/README.rst passed when run from
+the command line, and the full convergence proof at Z 3 took 1,429 s.
 
 Coverage
 --------

@@ -1,17 +1,18 @@
 [tasks]
-prove_z2 cover_z2: z2
-prove_z3 cover_z3: z3
-prove_z4 cover_z4: z4
-prove_z2 prove_z3 prove_z4: prove
+bmc_z2 cover_z2: z2
+bmc_z3 cover_z3: z3
+bmc_z4 cover_z4: z4
+bmc_z2 bmc_z3 bmc_z4: bmc
 cover_z2 cover_z3 cover_z4: cover
 
 [options]
-prove: mode prove
+bmc: mode bmc
+bmc: depth 90
 cover: mode cover
 cover: depth 90
 
 [engines]
-prove: abc pdr
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
