@@ -797,6 +797,13 @@ by a checker rule on the existing tests:
 Both rules pass on the design in the OSD replays and tests. Until they are in the checkers, M62 and M63 fail ``make
 mutants``.
 
+After the third draw, ``make mutants`` was run on the whole table with two parallel jobs on the shared machine (load
+average 15 to 18). Rows M01 to M61 gave the results above, with every row of the first two draws killed, proved
+equivalent or waived as before, and the run reached M61 after about 48 minutes, proofs and vectors included. It was
+stopped there. The 20 rows of the third draw took 17 minutes with three jobs in their own run, and the nine rows after
+M61 include the two survivors, which run all their tests, so the whole table takes about 55 to 60 minutes with two
+jobs.
+
 Formal proofs
 -------------
 
