@@ -719,13 +719,13 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - imb_osd_threshold.sv:304
      - control
      - the threshold bin is the first whose count exceeds K
-     - survives
+     - killed, ``replay_osd_sliding`` (checker rule below)
    * - M63
      - core
      - imb_core_osd.sv:56
      - control
      - the OSD result registers load whenever the pass is active
-     - survives
+     - killed, ``replay_osd_sliding`` (checker rule below)
    * - M64
      - osd
      - imb_osd.sv:179
@@ -770,13 +770,13 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_fail``
 
 M54 first survived its drawn tests, none of which writes the sliding registers, and ``replay_sliding_zero`` was
-added to its row. M60 is proved equivalent by the method below. M62 and M63 survive every test of the block. Both are
+added to its row. M60 is proved equivalent by the method below. M62 and M63 first survived every test of the block. Both are
 equivalent at the block's ports but not at their own unit's ports, so the equivalence method cannot prove them, and
 the two waivers are taken by M32 and M42. M62 picks a later coarse bin when the K-th key is the last key of its bin.
 The threshold then lies above every listed key with no tie left, which selects the same K keys. M63 loads the
 post-processor's result registers in every cycle of a pass, and in the cycle in which a result meets the job's
-expiry. The result of the pass overwrites them, and a job start clears them before they are read again. Each is caught
-by a checker rule on the existing tests:
+expiry. The result of the pass overwrites them, and a job start clears them before they are read again. Each is now
+caught by a checker rule on the existing tests:
 
 .. list-table:: Checker rules that catch M62 and M63
    :header-rows: 1
@@ -794,8 +794,8 @@ by a checker rule on the existing tests:
      - the OSD done flag (``osd_done``) rises only in the cycle after a result is taken
      - every OSD replay and test
 
-Both rules pass on the design in the OSD replays and tests. Until they are in the checkers, M62 and M63 fail ``make
-mutants``.
+Both rules pass on the design in the OSD replays and tests, and with them both rows are killed by
+``replay_osd_sliding``, their first test (run of the two rows alone).
 
 After the third draw, ``make mutants`` was run on the whole table with two parallel jobs on the shared machine (load
 average 15 to 18). Rows M01 to M61 gave the results above, with every row of the first two draws killed, proved
