@@ -518,6 +518,10 @@ For any geometry the steps add up to 12 + 2 NB + cap max(MB, D) + MB + 3 D cycle
 J(b) = 16 + 2 NB + (cap + 1) max(MB, D) + 3 D bounds with at least 4 cycles to spare, so the input slice needed no
 change of J(b).
 
+With the post-processor enabled, an unconverged frame spends exactly O(b) = 16 + NB + K + 2 ceil(K / 8) more cycles
+between the end of its confidence pass and its token, 80 at K = 32, so the bound becomes J(b) + O(b) = 420 at full
+size against the reset DEADLINE of 432. The top-level tests measure 399 cycles with every frame through OSD.
+
 The admission rule of the interface specification holds a job's last beat until the decoder's remaining work plus
 the new job's bound fits its deadline, so the bound also holds for jobs that arrive after a long stall of the decision
 stream.
