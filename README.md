@@ -116,7 +116,10 @@ changes below, which the specification states:
 | Replay of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched, no x or z on a control output after reset (a replay without OSD frames) | `make pnr` |
 
 The comparison figures are given in doc/verification.rst. The `make synth` timing figures are the synthesis estimate
-of the layout, taken from the timing report that `make synth` writes into its build folder.
+of the layout, taken from the timing report that `make synth` writes into its build folder. `make synth
+SYNTH_TOP=imb_osd` synthesizes the post-processor alone with the unit constraints of syn/imb_unit.sdc. The longer
+proofs that stay outside CI (the full convergence proofs at Z 2 and 4 and the full latency proofs with the
+post-processor) run with `make formal-extra`.
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
 instead of 32), not of the full build. The full build, at about 1.38 million cells, is only synthesized and timed
