@@ -558,39 +558,49 @@ CI run time
 -----------
 
 ``.ci/run`` runs lint, elab and the proofs at once, writes the model and random vectors once, and then runs the tests,
-coverage and the planted faults side by side, with the parallel jobs of each set from the number of cores (the
-proofs and the coverage runs half each, the tests and the planted faults a quarter each). It records the wall time of
-each target and the total in build/times.txt. The final run was made on a clean clone with an empty home folder on
-the shared 8-core machine while other work ran on it (load average 10 to 18).
+coverage and the planted faults side by side, with the parallel jobs of each set from the number of cores. ``make
+formal`` has one target per proof task and starts the longest tasks first. The script records the wall and CPU time
+of each target, the load at its start and the total in build/times.txt.
 
-.. list-table:: Wall time of the CI targets (``.ci/run``, clean clone, shared 8-core machine)
+The last complete run before the post-processor took 2,623 s on a loaded 8-core machine, and its CI run took 6,024 s.
+The final run with the post-processor was made on a clean clone with an empty home folder on the 8-core machine,
+which other work loaded at its start (load average 20) and for its first 35 minutes.
+
+.. list-table:: Wall time of the CI targets in the final run (``.ci/run``, clean clone, shared 8-core machine)
    :header-rows: 1
 
    * - Target
-     - Time
+     - Wall time
+     - CPU time
    * - ``make lint``
-     - 52 s
+     - 50 s
+     - 49 s
    * - ``make elab``
-     - 0 s
+     - 1 s
+     - 1 s
    * - vectors and random vectors
-     - 115 s
-   * - ``make test``
-     - 319 s
+     - 74 s
+     - 109 s
+   * - ``make test`` (145 passed)
+     - 488 s
+     - 911 s
+   * - ``make mutants`` (62 killed, 6 equivalent, 2 waived)
+     - 927 s
+     - 2,570 s
+   * - ``make formal`` (35 tasks, every one passed)
+     - 3,707 s
+     - 5,398 s
    * - ``make coverage``
-     - 1,751 s
-   * - ``make formal`` (four tasks in parallel)
-     - 2,623 s
-   * - ``make mutants``
-     - 2,012 s
-   * - total
-     - 2,623 s (44 minutes)
+     - not finished when this page was written, after 70 minutes, in its random regression
+     -
 
-The total is the wall time of the proofs, which started first and ended last. The full convergence proof at Z 3 alone
-took 2,623 s of wall time (2,246 s of process time), against 12.5 minutes of process time in release 1.0, and misses
-the half-hour aim by about 14 minutes. In this run the coverage target stopped at exclusions that still named the
-line numbers of release 1.0. They were moved to their lines, and the run's coverage data was scored again with
-``--no-run`` (see Coverage). Every other target passed. The previous sequential script took 2,714 s on an idle
-machine.
+The run misses the half-hour aim. The proofs take 62 minutes, of which the full convergence proof at Z 3 is the
+longest task. Coverage is longer still: its random regression of 8 seeds at full size in Verilator, with the
+post-processor in about half of the codes, took 25 to 30 minutes a seed with 4 seeds at a time. In that run coverage
+had half the cores. The script now gives coverage every core, so that the 8 seeds run at once once the tests, the
+planted faults and most proofs have ended. That change was made after the run and has not been timed. The coverage
+figures of the Coverage section come from a separate complete ``make coverage`` run (4,407 s at load average 15 to
+24).
 
 Assertions
 ----------
