@@ -591,12 +591,15 @@ which other work loaded at its start (load average 20) and for its first 35 minu
      - 3,707 s
      - 5,398 s
    * - ``make coverage``
-     - not finished when this page was written, after 70 minutes, in its random regression
+     - 6,764 s
+     - 20,468 s
+   * - total (the run passed)
+     - 6,838 s
      -
 
-The run misses the half-hour aim. The proofs take 62 minutes, of which the full convergence proof at Z 3 is the
+The run misses the half-hour aim by far and comes close to the two-hour limit of a CI run. The proofs take 62 minutes, of which the full convergence proof at Z 3 is the
 longest task. Coverage is longer still: its random regression of 8 seeds at full size in Verilator, with the
-post-processor in about half of the codes, took 25 to 30 minutes a seed with 4 seeds at a time. In that run coverage
+post-processor in about half of the codes, took 30 to 40 minutes a seed with 4 seeds at a time, in two rounds. In that run coverage
 had half the cores. The script now gives coverage every core, so that the 8 seeds run at once once the tests, the
 planted faults and most proofs have ended. That change was made after the run and has not been timed. The coverage
 figures of the Coverage section come from a separate complete ``make coverage`` run (4,407 s at load average 15 to
