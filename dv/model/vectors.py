@@ -1639,6 +1639,34 @@ def test_osd_regs(rng):
     return s
 
 
+def test_osd_layout(rng):
+    s = start("osd_layout")
+    code = codes.hgp_code()
+    k = 16
+    code.check_limits(mb_max=8, nb_max=24, z_max=16, slots=12)
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, details = osd_search(code, priors, rng, 0.02, 1000, k=k, cap=4)
+    flipped = pick([f for f, d in details.items() if d.solved and d.winner > 0], 4)
+    plain = pick([f for f, d in details.items() if d.solved and d.winner == 0], 2)
+    failed = pick([f for f, d in details.items() if not d.solved], 2)
+    converged = pick(np.flatnonzero(result.converged), 2)
+    s.note(f"{code.name}: cap 4, K {k}, L 4, sweep winners past x0, solved, failed and converged frames, "
+           "one solved with a masked bit")
+    s.program(code, priors, cap=4, threshold=8, mask=0x0003, osd=osd_settings(k=k, threshold=2))
+    s.enable()
+    osd_jobs(s, code, detectors, flipped + plain + failed + converged, batch.correction, dirty=plain[-1:])
+    s.snapshot_osd()
+
+    costs = sorted({int(batch.cost[f]) for f in flipped + plain})
+    limit = costs[len(costs) // 2]
+    s.note(f"cost limit {limit}: solved frames of larger cost are rejected")
+    s.program_osd(osd_settings(k=k, threshold=2, cost_limit=limit))
+    s.commit()
+    osd_jobs(s, code, detectors, flipped + plain[:1], batch.correction)
+    s.snapshot_osd()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -1679,6 +1707,7 @@ TESTS = {
     "osd_hist": test_osd_hist,
     "osd_disabled": test_osd_disabled,
     "osd_regs": test_osd_regs,
+    "osd_layout": test_osd_layout,
 }
 
 
