@@ -130,7 +130,7 @@ synth:
 	done
 	cat $(BUILD)/synth/timing.rpt
 
-# layout build: synthesis, place and route, report checks, equivalence and a gate-level test
+# layout build: synthesis, place and route, report checks, equivalence and gate-level replays
 LAYOUT := $(abspath $(BUILD))/layout
 LAYOUT_F := rtl/imb_layout.f
 LAYOUT_NETLIST := $(LAYOUT)/synth/imb_top.v
@@ -144,7 +144,7 @@ GATE_MODELS = $(IHP_CELLS)/sg13g2_stdcell/verilog/sg13g2_udp.v \
               $(IHP_CELLS)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
               $(IHP_CELLS)/sg13g2_sram/verilog/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
               $(IHP_CELLS)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
-GATE_TEST ?= replay_random_hgp
+GATE_TEST ?= replay_random_hgp,replay_osd_layout
 
 pnr:
 	$(MAKE) --no-print-directory pnr-synth
