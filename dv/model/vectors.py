@@ -1650,8 +1650,8 @@ def test_osd_layout(rng):
     plain = pick([f for f, d in details.items() if d.solved and d.winner == 0], 2)
     failed = pick([f for f, d in details.items() if not d.solved], 2)
     converged = pick(np.flatnonzero(result.converged), 2)
-    s.note(f"{code.name}: cap 4, K {k}, L 4, sweep winners past x0, solved, failed and converged frames, "
-           "one solved with a masked bit")
+    s.note(f"{code.name}: cap 4, K {k}, L 4, OSD threshold 2, sweep winners past x0, "
+           "solved, failed and converged frames, one solved with a masked bit")
     s.program(code, priors, cap=4, threshold=8, mask=0x0003, osd=osd_settings(k=k, threshold=2))
     s.enable()
     osd_jobs(s, code, detectors, flipped + plain + failed + converged, batch.correction, dirty=plain[-1:])
@@ -1659,8 +1659,8 @@ def test_osd_layout(rng):
 
     costs = sorted({int(batch.cost[f]) for f in flipped + plain})
     limit = costs[len(costs) // 2]
-    s.note(f"cost limit {limit}: solved frames of larger cost are rejected")
-    s.program_osd(osd_settings(k=k, threshold=2, cost_limit=limit))
+    s.note(f"OSD threshold 1, cost limit {limit}: solved frames of larger cost are rejected")
+    s.program_osd(osd_settings(k=k, threshold=1, cost_limit=limit))
     s.commit()
     osd_jobs(s, code, detectors, flipped + plain[:1], batch.correction)
     s.snapshot_osd()
