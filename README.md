@@ -113,7 +113,7 @@ changes below, which the specification states:
 | Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.275 ns / 0.158 ns | `make pnr` |
 | Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
 | Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
-| Replay of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched, no x or z on a control output after reset (a replay without OSD frames) | `make pnr` |
+| Replays of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched in `replay_random_hgp` (no OSD frame) and 15 of 15 in `replay_osd_layout` (K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), no x or z on a control output after reset. The OSD replay was run on the netlists of the last `make pnr` | `make pnr` (step `make pnr-gates`) |
 
 The comparison figures are given in doc/verification.rst. The `make synth` timing figures are the synthesis estimate
 of the layout, taken from the timing report that `make synth` writes into its build folder. `make synth
@@ -163,7 +163,7 @@ depths), and `make mutants` runs the planted faults of the units listed in dv/mu
 
 `make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock OpenROAD-
 flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the routed
-netlist equal to the RTL and replays one test on the synthesized and the routed netlist. It takes 30 to 60 minutes
+netlist equal to the RTL and replays two tests on the synthesized and the routed netlist. It takes 30 to 60 minutes
 on a shared 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
 tools/ (tools/tools.mk, tools/README.rst).
 
