@@ -59,7 +59,7 @@ This release contains the complete block as specified: every unit of the feature
 input passes a two-entry input slice), the reference model and test codes, the top-level and unit testbenches with
 their bound checkers, a random-geometry regression at full size, the proofs of dv/formal, the planted-fault table,
 full-size synthesis with its timing report, and the layout of the layout build (lifting size up to 16) on IHP SG13G2
-with its equivalence proof and gate-level replay. The known-issues list (dv/known_issues.txt) holds no known data
+with its equivalence proof and gate-level replays. The known-issues list (dv/known_issues.txt) holds no known data
 corruption, hang or unbuilt feature. What it holds are test gaps, figures measured on loaded machines, the one
 register-to-register path of the full build that stays 0.04 ns short of the 1.5 ns aim, and steps that were not run
 (layout of the full build, KLayout DRC and LVS, IR drop and SDF-timed gate-level simulation), each with its reason.
