@@ -208,9 +208,122 @@ fixed-point count and 104 to the floating-point count at p = 0.04 (96 and 121 at
 number of accepted frames. The fixed-point decoder therefore fails less often, not more. On the frames that both
 formats accept through OSD the failures are almost the same (51 and 53 at p = 0.04, 70 and 71 at p = 0.05). The
 difference lies in about 100 frames per format that only one format accepts through OSD, and of those 26 fail in
-fixed point against 51 in floating point at p = 0.04 (26 against 50 at p = 0.05). In most of these frames the other
-format reaches a confidence below the threshold, so the two formats part at the threshold rather than in OSD itself.
-bb90_r2 is reported but not gated (+36%, +16% and +8% from 11 to 140 failures).
+fixed point against 51 in floating point at p = 0.04 (26 against 50 at p = 0.05). bb90_r2 is reported but not gated
+(+36%, +16% and +8% from 11 to 140 failures).
+
+To find the cause, both models were run side by side on the gated bb144 patterns (the seeds of ``make compare``, 20,000
+per rate), which reproduces the failure counts above. Every frame on which the formats differ in acceptance or
+outcome is counted once, at the first stage at which the two part. A negative failure difference means fewer failures
+in fixed point.
+
+.. list-table:: bb144 frames on which the formats differ, accepted frames with their failures in parentheses
+   :header-rows: 1
+
+   * - Stage
+     - p
+     - Fixed only
+     - Float only
+     - Both, outcome differs
+     - Failure difference
+   * - Converged in one format only
+     - 0.04
+     - 63 (3)
+     - 116 (14)
+     - 2 (2 fixed)
+     - -9
+   * - Both converged, confidence
+     - 0.04
+     - 246 (11)
+     - 177 (12)
+     - 0
+     - -1
+   * - Both converged, correction
+     - 0.04
+     - 0
+     - 0
+     - 2 (2 float)
+     - -2
+   * - Neither converged, confidence
+     - 0.04
+     - 62 (21)
+     - 98 (49)
+     - 0
+     - -28
+   * - Neither converged, OSD solution
+     - 0.04
+     - 0
+     - 0
+     - 2 (2 float)
+     - -2
+   * - Converged in one format only
+     - 0.05
+     - 97 (11)
+     - 121 (29)
+     - 2 (1 each)
+     - -18
+   * - Both converged, confidence
+     - 0.05
+     - 271 (23)
+     - 207 (15)
+     - 0
+     - +8
+   * - Both converged, correction
+     - 0.05
+     - 0
+     - 0
+     - 1 (1 float)
+     - -1
+   * - Neither converged, confidence
+     - 0.05
+     - 91 (21)
+     - 125 (48)
+     - 0
+     - -27
+   * - Neither converged, OSD solved in one format only
+     - 0.05
+     - 1 (1)
+     - 0
+     - 0
+     - +1
+   * - Neither converged, OSD solution
+     - 0.05
+     - 0
+     - 0
+     - 1 (1 float)
+     - -1
+
+OSD itself contributes almost nothing. The cost limit never acts, since no solved frame costs more than 120 units.
+The key format does not matter either. On the fixed-point posteriors, ordering ties by descending instead of ascending
+column index changes the logical result of 4 frames at or above the threshold at each rate. On the floating-point
+posteriors, keys truncated to whole units change 0 and 2 such frames. The rounding of the confidence has no effect
+because the threshold is a whole number of units.
+
+The formats part in belief propagation, and the largest group is that of the frames that neither format brings to
+convergence. In that group the two confidences at the cap differ by a median of 6 units (7.6 at p = 0.05), and only 1
+of 152 frames (9 of 197) has both within one unit of the threshold. The confidence of an unconverged frame is a
+snapshot of posteriors that are still moving. Decoding the same frames at p = 0.04 with one more iteration changes the
+OSD accept decision of 103 of the 6,806 frames that fixed point still solves (111 of 6,594 in floating point), about
+as many as part between the formats. The two trajectories differ through quantization alone. Given the rounded priors
+of the fixed table (11 and 14 units against 11.43 and 14) and the truncating normalization, the floating-point model
+reproduces the bit-exact posteriors of every frame at p = 0.04 without saturation, so saturation plays no part at
+these rates. Either change alone closes about half of the gap (228 failures against 213 and 255).
+
+The parting is biased. Of the frames that both formats solve, both accept about the same number of right solutions
+(1,330 fixed and 1,335 float at p = 0.04, 1,159 and 1,167 at p = 0.05), but the floating-point confidence also passes
+99 wrong solutions against 72 (118 against 89). In the unconverged confidence group the failures split 21 to 49 and
+21 to 48, more than three standard deviations away from an even split at both rates. Both models run the same
+confidence pass, candidate order, sweep and acceptance rule, each in its own number format, so the miss is not a model
+fault. On bb144 the fixed-point confidence at the cap rejects wrong OSD solutions more often than the floating-point
+one. Three frames at p = 0.04 show the pattern (frame numbers count from 0 in the pattern stream):
+
+- Frame 8453 (error weight 5) has the same hard decision at the cap in both formats. Fixed point reaches confidence 8
+  and accepts a wrong OSD solution of cost 82, while the floating-point confidence of 7.53 rejects the frame.
+- Frame 8259 (error weight 13) has the same hard decision and the same wrong OSD winner (columns 135, 144, 145 and
+  159) in both formats. Column 135 lies in a logical support and ends at +1 in fixed point but at +18.04 in floating
+  point, so only the floating-point decoder accepts the frame (confidence 17.16) and fails.
+- Frame 11214 (error weight 9) is accepted by both formats with confidence 11 and 8.84. The hard decisions differ in
+  3 columns, and the OSD winners differ (cost 6 in fixed point, 19.90 in floating point). Only the fixed-point
+  correction is right.
 
 The effect of OSD, reported without a target, is given below for the fixed-point decoder. OSD solves 75% to 97% of
 the unconverged bb144 frames and every unconverged hgp16 frame but two. Acceptance rises by 9% to 15% on bb144 and by
