@@ -298,15 +298,19 @@ column index changes the logical result of 4 frames at or above the threshold at
 posteriors, keys truncated to whole units change 0 and 2 such frames. The rounding of the confidence has no effect
 because the threshold is a whole number of units.
 
-The formats part in belief propagation, and the largest group is that of the frames that neither format brings to
-convergence. In that group the two confidences at the cap differ by a median of 6 units (7.6 at p = 0.05), and only 1
-of 152 frames (9 of 197) has both within one unit of the threshold. The confidence of an unconverged frame is a
-snapshot of posteriors that are still moving. Decoding the same frames at p = 0.04 with one more iteration changes the
-OSD accept decision of 103 of the 6,806 frames that fixed point still solves (111 of 6,594 in floating point), about
-as many as part between the formats. The two trajectories differ through quantization alone. Given the rounded priors
-of the fixed table (11 and 14 units against 11.43 and 14) and the truncating normalization, the floating-point model
-reproduces the bit-exact posteriors of every frame at p = 0.04 without saturation, so saturation plays no part at
-these rates. Either change alone closes about half of the gap (228 failures against 213 and 255).
+The formats part in belief propagation. Of the 42 failures of difference at p = 0.04 (38 at p = 0.05), frames that
+converge in one format only account for 9 (18), and frames that neither format brings to convergence but that part at
+the confidence threshold for 28 (27). On the 152 frames of that group that both formats solve (197 at p = 0.05) the
+two confidences at the cap differ by a median of 6 units (7.6), and only 1 of them (9) has both within one unit of the
+threshold. The confidence of an unconverged frame is a snapshot of posteriors that are still moving. Decoding the same
+frames at p = 0.04 with one more iteration changes the OSD accept decision of 103 of the 6,806 frames that fixed point
+still solves (111 of 6,594 in floating point), about as many as part between the formats. The two trajectories differ
+through quantization alone. Given the rounded priors of the fixed table (11 and 14 units against 11.43 and 14) and the
+truncating normalization, the floating-point model reproduces the bit-exact posteriors of every frame at p = 0.04 and
+the bit-exact counts at p = 0.05 without saturation, so saturation plays no part at these rates. With one of the two
+changes alone the floating-point model gives 228 failures at p = 0.04 either way (against 213 and 255). At p = 0.05
+the rounded priors alone give 351 and the truncation alone 299 (against 320 and 358), so the truncating normalization
+weighs more.
 
 The parting is biased. Of the frames that both formats solve, both accept about the same number of right solutions
 (1,330 fixed and 1,335 float at p = 0.04, 1,159 and 1,167 at p = 0.05), but the floating-point confidence also passes
