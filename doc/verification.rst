@@ -314,11 +314,12 @@ weighs more.
 
 The parting is biased. Of the frames that both formats solve, both accept about the same number of right solutions
 (1,330 fixed and 1,335 float at p = 0.04, 1,159 and 1,167 at p = 0.05), but the floating-point confidence also passes
-99 wrong solutions against 72 (118 against 89). In the unconverged confidence group the failures split 21 to 49 and
-21 to 48, more than three standard deviations away from an even split at both rates. Both models run the same
-confidence pass, candidate order, sweep and acceptance rule, each in its own number format, so the miss is not a model
-fault. On bb144 the fixed-point confidence at the cap rejects wrong OSD solutions more often than the floating-point
-one. Three frames at p = 0.04 show the pattern (frame numbers count from 0 in the pattern stream):
+99 wrong solutions against 72 (118 against 89). In the unconverged confidence group the failures split 21 to 49 and 21
+to 48, more than three standard deviations away from an even split at both rates. The two formats share the code of
+the confidence pass, the candidate order, the sweep and the acceptance rule and differ only in their arithmetic, so
+the miss is not a model fault. On bb144 the fixed-point confidence at the cap rejects wrong OSD solutions more often
+than the floating-point one. Three frames at p = 0.04 show the pattern (frame numbers count from 0 in the pattern
+stream):
 
 - Frame 8453 (error weight 5) has the same hard decision at the cap in both formats. Fixed point reaches confidence 8
   and accepts a wrong OSD solution of cost 82, while the floating-point confidence of 7.53 rejects the frame.
