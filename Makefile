@@ -101,9 +101,11 @@ formal: $(FORMAL_ORDER:%=formal-%)
 
 $(foreach file,$(FORMAL_FILES),$(eval formal-$(file): $(filter formal-$(file).%,$(FORMAL_ORDER:%=formal-%))))
 
+# Each task runs in a folder of its own with its own status database. With a common prefix the tasks
+# of one file share one database, and two of them started together can fail on it.
 $(FORMAL_TASKS:%=formal-%): formal-%:
 	mkdir -p $(BUILD)/formal
-	sby -f --prefix $(BUILD)/formal/$(basename $*) dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
+	sby -f -d $(BUILD)/formal/$(subst .,_,$*) dv/formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*))
 
 # longer proofs, outside ci for their run time
 FORMAL_EXTRA := $(basename $(notdir $(wildcard dv/formal/extra/*.sby)))
