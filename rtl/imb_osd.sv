@@ -66,6 +66,7 @@ module imb_osd
   // stage controls
   logic             [   OSD_GROUPS-1:0]                group_select;
   logic             [   OSD_GROUPS-1:0]                osd_build_load;
+  logic             [   OSD_GROUPS-1:0]                osd_build_fetch;
   logic             [   OSD_GROUPS-1:0]                osd_build_patch;
   logic                                                osd_elim_step;
   logic                                                osd_elim_finish;
@@ -181,6 +182,18 @@ module imb_osd
   assign osd_elim_finish = (state_q == OSD_SOLVE);
   assign result_load = (state_q == OSD_DRAIN) && phase_last && !core_osd_start_i.valid && !core_osd_abort_i;
 
+  // the builder fetches each patch group one cycle ahead, group 0 in the last sweep cycle
+  always_comb begin
+    osd_build_fetch = '0;
+    if ((state_q == OSD_SWEEP) && phase_last) begin
+      osd_build_fetch = OSD_GROUPS'(1);
+    end else if ((state_q == OSD_PATCH) && !phase_last) begin
+      for (int unsigned group = 1; group < OSD_GROUPS; group++) begin
+        osd_build_fetch[group] = group_select[group-1];
+      end
+    end
+  end
+
   // stages
   imb_osd_select u_select (
       .clk_i                       (clk_i),
@@ -209,6 +222,7 @@ module imb_osd
       .core_build_rows_i    (core_osd_rows_i),
       .select_build_group_i (select_build_group),
       .osd_build_load_i     (osd_build_load),
+      .osd_build_fetch_i    (osd_build_fetch),
       .osd_build_patch_i    (osd_build_patch),
       .build_elim_load_o    (build_elim_load),
       .build_elim_valid_o   (build_elim_valid),

@@ -16,6 +16,7 @@ module imb_osd_build
 
     // load of group g into the elimination, then the patch pass over the records
     input  logic             [OSD_GROUPS-1:0] osd_build_load_i,
+    input  logic             [OSD_GROUPS-1:0] osd_build_fetch_i,
     input  logic             [OSD_GROUPS-1:0] osd_build_patch_i,
     output logic             [OSD_GROUPS-1:0] build_elim_load_o,
     output logic             [ OSD_GROUP-1:0] build_elim_valid_o,
@@ -48,8 +49,14 @@ module imb_osd_build
   logic             [    K_MAX-1:0] record_valid_q;
   osd_cand_t        [    K_MAX-1:0] record_q;
 
+  // patch group fetched from the records
+  logic                             fetch;
+  logic             [OSD_GROUP-1:0] fetch_valid;
+  osd_cand_t        [OSD_GROUP-1:0] fetch_cand;
+
   // column builders
   logic                             patch_pass;
+  logic             [OSD_GROUP-1:0] patch_winner;
   record_t          [OSD_GROUP-1:0] source;
   window_syndrome_t [OSD_GROUP-1:0] column;
   window_syndrome_t                 patch_sum;
@@ -66,11 +73,34 @@ module imb_osd_build
     end
   end
 
+  // The patch pass fetches its next group of records into the group register a cycle
+  // early, so the column builders always start from a register. Data of an empty or
+  // uncommitted position is left as fetched and its valid bit is clear.
+  assign fetch = (osd_build_fetch_i != '0);
+
+  always_comb begin
+    fetch_valid = '0;
+    fetch_cand  = '0;
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+        if (osd_build_fetch_i[group] && (group * OSD_GROUP + offset < K_MAX)) begin
+          fetch_cand[offset] = fetch_cand[offset] | record_q[group*OSD_GROUP+offset];
+          fetch_valid[offset] = fetch_valid[offset]
+              | (record_valid_q[group*OSD_GROUP+offset]
+                 && col_mask_q[record_q[group*OSD_GROUP+offset].col]);
+        end
+      end
+    end
+  end
+
   // group register
   always_ff @(posedge clk_i) begin
     if (select_build_group_i.valid) begin
       cand_valid_s1_q <= select_build_group_i.cand_valid;
       cand_s1_q <= select_build_group_i.cand;
+    end else if (fetch) begin
+      cand_valid_s1_q <= fetch_valid;
+      cand_s1_q <= fetch_cand;
     end
   end
 
@@ -108,21 +138,20 @@ module imb_osd_build
   assign patch_pass = (osd_build_patch_i != '0);
 
   always_comb begin
-    source = '0;
+    patch_winner = '0;
     for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
-      if (patch_pass) begin
-        for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
-          if (osd_build_patch_i[group] && (group * OSD_GROUP + offset < K_MAX)) begin
-            source[offset].cand = record_q[group*OSD_GROUP+offset];
-            source[offset].valid = record_valid_q[group*OSD_GROUP+offset]
-                && sweep_build_winner_i[group*OSD_GROUP+offset]
-                && col_mask_q[record_q[group*OSD_GROUP+offset].col];
-          end
+      for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+        if (osd_build_patch_i[group] && (group * OSD_GROUP + offset < K_MAX)) begin
+          patch_winner[offset] = patch_winner[offset] | sweep_build_winner_i[group*OSD_GROUP+offset];
         end
-      end else begin
-        source[offset].valid = cand_valid_s1_q[offset];
-        source[offset].cand  = cand_s1_q[offset];
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      source[offset].cand  = cand_s1_q[offset];
+      source[offset].valid = cand_valid_s1_q[offset] && (!patch_pass || patch_winner[offset]);
     end
   end
 
