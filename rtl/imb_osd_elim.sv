@@ -46,8 +46,17 @@ module imb_osd_elim
   column_t      [        STORE-1:0] column_q;
   combination_t [        STORE-1:0] combination_q;
   logic         [        STORE-1:0] valid_q;
+  column_t      [        STORE-1:0] column_d;
+  combination_t [        STORE-1:0] combination_d;
+  logic         [        STORE-1:0] valid_d;
   logic                             load;
   combination_t [    OSD_GROUP-1:0] load_combination;
+
+  // copy of the storage position that the next step takes
+  column_t                          current_q;
+  combination_t                     current_combination_q;
+  logic                             current_valid_q;
+  logic         [   OSD_GROUPS-1:0] valid_first;
 
   // residual and its combination, x0 once eliminated
   column_t                          residual_q;
@@ -71,18 +80,9 @@ module imb_osd_elim
   logic                             residual_hit;
   logic         [  DEP_COUNT_W-1:0] order_count;
 
-  always_comb begin
-    current = '0;
-    current_combination = '0;
-    current_valid = 1'b0;
-    for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
-      if (osd_elim_first_i[group]) begin
-        current = current | column_q[group*OSD_GROUP];
-        current_combination = current_combination | combination_q[group*OSD_GROUP];
-        current_valid = current_valid | valid_q[group*OSD_GROUP];
-      end
-    end
-  end
+  assign current = current_q;
+  assign current_combination = current_combination_q;
+  assign current_valid = current_valid_q;
 
   assign pivot_check = (osd_elim_step_i && current_valid) ? lowest_set(current) : '0;
   assign nonpivot = osd_elim_step_i && current_valid && (current == '0);
@@ -110,27 +110,36 @@ module imb_osd_elim
     end
   end
 
-  // no enable: the storage moves every cycle, and its contents matter only from the first load
-  // to the last step, when every cycle is a load or a step
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int unsigned position = 0; position < STORE; position++) begin
       if (load) begin
         if (position + OSD_GROUP >= STORE) begin
-          column_q[position] <= column_t'(build_elim_column_i[position-TOP]);
-          combination_q[position] <= load_combination[position-TOP];
+          column_d[position] = column_t'(build_elim_column_i[position-TOP]);
+          combination_d[position] = load_combination[position-TOP];
+          valid_d[position] = build_elim_valid_i[position-TOP];
         end else begin
-          column_q[position] <= column_q[position+OSD_GROUP];
-          combination_q[position] <= combination_q[position+OSD_GROUP];
+          column_d[position] = column_q[position+OSD_GROUP];
+          combination_d[position] = combination_q[position+OSD_GROUP];
+          valid_d[position] = valid_q[position+OSD_GROUP];
         end
       end else if (position + 1 < STORE) begin
-        column_q[position] <= column_q[position+1] ^ (hit[position+1] ? current : '0);
-        combination_q[position] <= combination_q[position+1]
+        column_d[position] = column_q[position+1] ^ (hit[position+1] ? current : '0);
+        combination_d[position] = combination_q[position+1]
             ^ (hit[position+1] ? current_combination : '0);
+        valid_d[position] = valid_q[position+1];
       end else begin
-        column_q[position] <= '0;
-        combination_q[position] <= '0;
+        column_d[position] = '0;
+        combination_d[position] = '0;
+        valid_d[position] = 1'b0;
       end
     end
+  end
+
+  // no enable: the storage moves every cycle, and its contents matter only from the first load
+  // to the last step, when every cycle is a load or a step
+  always_ff @(posedge clk_i) begin
+    column_q <= column_d;
+    combination_q <= combination_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -139,14 +148,36 @@ module imb_osd_elim
     end else if (osd_elim_start_i) begin
       valid_q <= '0;
     end else begin
-      for (int unsigned position = 0; position < STORE; position++) begin
-        if (load) begin
-          valid_q[position] <= (position + OSD_GROUP >= STORE) ? build_elim_valid_i[position-TOP]
-              : valid_q[position+OSD_GROUP];
-        end else begin
-          valid_q[position] <= (position + 1 < STORE) ? valid_q[position+1] : 1'b0;
-        end
+      valid_q <= valid_d;
+    end
+  end
+
+  // The copy is loaded from the next storage values at the first group's position, so the step
+  // logic starts at a register. That position changes only at a start, long before the first step.
+  always_ff @(posedge clk_i) begin
+    current_q <= '0;
+    current_combination_q <= '0;
+    for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+      if (osd_elim_first_i[group]) begin
+        current_q <= column_d[group*OSD_GROUP];
+        current_combination_q <= combination_d[group*OSD_GROUP];
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
+      valid_first[group] = valid_d[group*OSD_GROUP];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_valid_q <= 1'b0;
+    end else if (osd_elim_start_i) begin
+      current_valid_q <= 1'b0;
+    end else begin
+      current_valid_q <= |(osd_elim_first_i & valid_first);
     end
   end
 
