@@ -355,11 +355,11 @@ Column builder and elimination
 For a candidate (c, i) and every block-row b below MB whose slot names block-column c with shift s, the builder sets check
 (b, (i - s) mod Z) of the candidate's column. A table of shifts per block-row and block-column is registered with the
 job. The elimination holds K_MAX + 1 columns of MB_MAX x Z_MAX bits, the candidates' columns in list order and the
-residual, and with each a combination vector of K_MAX bits. A step takes the column at list position j. If it has a
-bit in a check that is no pivot yet, the lowest such check becomes the pivot of j, and every later column and the
-residual with a bit in that check are XORed with column j, and their combination vectors with j's. Otherwise j is a
-non-pivot and its combination vector is its dependency d. After the last step the residual column is zero exactly
-when OSD succeeds, and its combination vector is x0.
+residual, and with each a combination vector of K_MAX bits. A step takes the column at list position j, which a
+register copies from the storage in the cycle before. If it has a bit in a check that is no pivot yet, the lowest such
+check becomes the pivot of j, and every later column and the residual with a bit in that check are XORed with column
+j, and their combination vectors with j's. Otherwise j is a non-pivot and its combination vector is its dependency d.
+After the last step the residual column is zero exactly when OSD succeeds, and its combination vector is x0.
 
 The row-compacted form of the plan (only the at most 6 K checks that the candidates touch) is not used. Mapping a
 check to its compacted row at 8 candidates a cycle needs 48 lookups of a 512-entry row map a cycle, which is larger
@@ -373,7 +373,9 @@ The sweep forms x0 and the up to 10 flipped solutions, masks the list-order keys
 trees of K_MAX terms. The least cost wins in list-of-solutions order. The logical parity of the winner comes from the
 records' logical bits, which the selection has already limited to the column mask. For the carry of a middle window
 the builder runs over the records again and XORs the columns of the winner's committed candidates into a patch of
-MB_MAX x Z_MAX bits, which the carry sweep XORs into each carried row.
+MB_MAX x Z_MAX bits, which the carry sweep XORs into each carried row. Each group of records is fetched into the
+builder's group register in the cycle before its patch cycle (group 0 in the last sweep cycle), so the patch pass
+builds its columns from the same register as the loads.
 
 Schedule
 ~~~~~~~~
