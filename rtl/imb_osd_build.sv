@@ -74,8 +74,8 @@ module imb_osd_build
   end
 
   // The patch pass fetches its next group of records into the group register a cycle
-  // early, so the column builders always start from a register. Data of an empty or
-  // uncommitted position is left as fetched and its valid bit is clear.
+  // early, so the column builders always start from a register. A fetched position is valid
+  // when it holds a record of a committed column, and the winner is applied in the patch cycle.
   assign fetch = (osd_build_fetch_i != '0);
 
   always_comb begin
