@@ -146,8 +146,6 @@ module imb_osd_select
   // buffer, positions and groups
   osd_cand_t    [      K_MAX-1:0]               record_q;
   logic         [OSD_COUNT_W-1:0]               record_count_q;
-  logic         [OSD_COUNT_W-1:0]               record_count_d;
-  logic         [      K_MAX-1:0]               record_fill_q;
   logic                                         issue_phase;
   logic                                         rank_now;
   logic                                         issue_now;
@@ -166,7 +164,7 @@ module imb_osd_select
       .threshold_select_fresh_s1_o    (fresh_s1),
       .select_threshold_key_s2_i      (key_s2_q),
       .select_threshold_store_i       (store_keys),
-      .select_threshold_store_fill_i  (record_fill_q),
+      .select_threshold_store_count_i (record_count_q),
       .threshold_select_tap_s3_o      (tap_s3_valid),
       .threshold_select_kept_s3_o     (kept_s3),
       .threshold_select_total_s3_o    (total_s3),
@@ -359,30 +357,17 @@ module imb_osd_select
 
   // Between passes the buffer holds the key store of the first walk. The threshold search
   // reads it in cycle 1, so the pass empties the buffer in cycle 2.
-  always_comb begin
-    record_count_d = record_count_q;
-    if (core_osd_tap_clear_i) begin
-      record_count_d = '0;
-    end else if (tap_s3_valid) begin
-      record_count_d = total_s3;
-    end else if (pass_busy_q && (pass_age_q == AGE_W'(2))) begin
-      record_count_d = '0;
-    end else if (walk_s3_valid_q) begin
-      record_count_d = record_count_q + taken_s3_q;
-    end
-  end
-
-  // The key store reads the count as a mask of filled slots, kept beside the count, so that
-  // its compares and their wide fan-out are off the store's update loop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_count_q <= '0;
-      record_fill_q  <= '0;
-    end else begin
-      record_count_q <= record_count_d;
-      for (int slot = 0; slot < K_MAX; slot++) begin
-        record_fill_q[slot] <= (OSD_COUNT_W'(slot) < record_count_d);
-      end
+    end else if (core_osd_tap_clear_i) begin
+      record_count_q <= '0;
+    end else if (tap_s3_valid) begin
+      record_count_q <= total_s3;
+    end else if (pass_busy_q && (pass_age_q == AGE_W'(2))) begin
+      record_count_q <= '0;
+    end else if (walk_s3_valid_q) begin
+      record_count_q <= record_count_q + taken_s3_q;
     end
   end
 

@@ -14,7 +14,7 @@ module imb_osd_threshold
     input  logic       [Z_MAX-1:0][OSD_KEY_W-1:0] select_threshold_key_s2_i,
 
     input  logic [      K_MAX-1:0][OSD_KEY_W-1:0] select_threshold_store_i,
-    input  logic [      K_MAX-1:0]                select_threshold_store_fill_i,
+    input  logic [OSD_COUNT_W-1:0]                select_threshold_store_count_i,
     output logic                                  threshold_select_tap_s3_o,
     output logic [OSD_COUNT_W-1:0]                threshold_select_kept_s3_o,
     output logic [OSD_COUNT_W-1:0]                threshold_select_total_s3_o,
@@ -227,7 +227,7 @@ module imb_osd_threshold
     store_prefix_t live_skip;
 
     for (int slot = 0; slot < K_MAX; slot++) begin
-      live[slot] = select_threshold_store_fill_i[slot]
+      live[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_count_i)
                    && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) < crossing_s3_q);
     end
     live_skip = store_prefix(~live);
@@ -280,7 +280,7 @@ module imb_osd_threshold
       count_t previous;
       logic [COUNT_W:0] arrived;
       for (int slot = 0; slot < K_MAX; slot++) begin
-        stored[slot] = select_threshold_store_fill_i[slot]
+        stored[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_count_i)
                        && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) == store_bin_q)
                        && (select_threshold_store_i[slot][FINE_W-1:0] <= FINE_W'(fine));
       end
