@@ -110,7 +110,7 @@ module imb_osd_threshold
   bin_t                       fine_bin_q;
   count_t       [  FINES-1:0] fine_q;
   count_t       [  FINES-1:0] fine_next;
-  bin_t                       store_bin_q;
+  bin_t                       store_bin;
   count_t       [  FINES-1:0] store_fine;
 
   // threshold search
@@ -254,24 +254,12 @@ module imb_osd_threshold
     end
   end
 
-  assign threshold_select_tap_s3_o   = tap_s3_valid_q;
-  assign threshold_select_kept_s3_o  = kept_s3_q;
+  assign threshold_select_tap_s3_o = tap_s3_valid_q;
+  assign threshold_select_kept_s3_o = kept_s3_q;
   assign threshold_select_total_s3_o = total_s3_q;
 
-  // Fine counters; the store also serves the threshold search, which never meets a tap. The
-  // bin that the store is counted in is registered from the next values of the tap's crossing
-  // and the search bin, which keeps their wide fan-out off the search path.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      store_bin_q <= '0;
-    end else if (tap_s2_valid_q && !core_osd_tap_clear_i) begin
-      store_bin_q <= crossing_s2_q;
-    end else if (select_threshold_start_i) begin
-      store_bin_q <= start_bin;
-    end else begin
-      store_bin_q <= search_bin_q;
-    end
-  end
+  // fine counters; the store also serves the threshold search, which never meets a tap
+  assign store_bin = tap_s3_valid_q ? crossing_s3_q : search_bin_q;
 
   always_comb begin
     for (int fine = 0; fine < FINES; fine++) begin
@@ -281,7 +269,7 @@ module imb_osd_threshold
       logic [COUNT_W:0] arrived;
       for (int slot = 0; slot < K_MAX; slot++) begin
         stored[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_count_i)
-                       && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) == store_bin_q)
+                       && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) == store_bin)
                        && (select_threshold_store_i[slot][FINE_W-1:0] <= FINE_W'(fine));
       end
       stored_prefix = store_prefix(stored);
