@@ -448,10 +448,10 @@ Area budget
 -----------
 
 The full-size design was synthesized with the SRAM macros at the slow corner (1.08 V, 125 C) of SG13G2 against the
-64 MHz clock (``make synth``). With the ordered-statistics post-processor synthesis reports 1,376,640 cells, 85,392 of
-them registers, and an area of 17.93 mm2, and estimates that the clock is met with 0.03 ns to spare after layout
+64 MHz clock (``make synth``). With the ordered-statistics post-processor synthesis reports 1,378,112 cells, 85,392 of
+them registers, and an area of 17.93 mm2, and estimates that the clock is met with 0.027 ns to spare after layout
 effects. Without the post-processor the figures were 1,093,704 cells, 56,586 registers, 14.12 mm2 and 1.07 ns. The
-post-processor synthesized alone (``make synth SYNTH_TOP=imb_osd``) is 254,280 cells, 25,847 of them registers, below
+post-processor synthesized alone (``make synth SYNTH_TOP=imb_osd``) is 252,710 cells, 25,849 of them registers, below
 the quarter of the block (273,426 cells) that its plan allows. At K_MAX 48 it was 355,643 cells, with the elimination
 at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full size.
 
@@ -463,17 +463,17 @@ at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full
      - End
      - Slack
    * - register to register
-     - ``u_osd.group_q``
-     - ``u_osd.u_build.patch_q``
-     - 0.03 ns
+     - ``u_osd.u_select.select_s2_q``
+     - ``u_osd.u_select.packed_s3_q``
+     - 0.027 ns
    * - input to register
      - ``paddr_i``
-     - ``u_code_store.u_support_table.copy_data_q``
-     - 0.17 ns
+     - ``u_code_store.u_llr_table.copy_data_q``
+     - 0.26 ns
    * - register to output
      - ``u_decision.u_out_fifo.count_q``
      - ``m_axis_tdata_o``
-     - 5.25 ns
+     - 4.25 ns
    * - input to output
      - none
      - none
@@ -484,9 +484,13 @@ slot row of a layer is looked up at issue and travels with it, the core holds it
 write-back flip is registered before the verdict, the normalization product is formed from the factor bits, the code
 store writes flop fields one cycle after the request, and ingest selects registered per-bank geometry. With the
 sliding-window mode the check-node path was the latest at 1.13 ns. With the post-processor the latest paths are in
-the post-processor. The same report also times the netlist at an ideal clock with wire loads by fan-out alone,
-where the selection's compaction stage (``u_osd.u_select.select_s2_q`` to ``packed_s3_q``) misses the clock by 4.44
-ns, so the estimate rests on the layout repair that synthesis assumes. The layout build is routed with positive
+the post-processor. Fetching each patch group one cycle ahead and starting the elimination step from a registered
+copy of the step column took the patch path from -1.43 ns to 2.22 ns and the elimination from -0.73 ns to 0.27 ns at
+an ideal clock, without a change of any cycle count. The same report times the netlist at an ideal clock with wire
+loads by fan-out alone, where the threshold search of the selection (``u_osd.u_select.u_threshold.crossing_s3_q`` to
+``u_osd.u_select.ties_left_q``) misses the clock by 4.13 ns, so the estimate rests on the layout repair that
+synthesis assumes. Synthesis aims at the full period and spends spare time on area, so the layout estimate of the
+latest path stays near zero whatever the RTL gives. The layout build is routed with positive
 slack at both corners (``make pnr``, README). Separate synthesis runs of the units put the posterior unit with the
 shifter network at about 616,000 cells and the check-node array at about 311,000, so the instance is far larger than
 the planning figure of 400,000 cells.
