@@ -1111,21 +1111,21 @@ own mapping of arrays over 4,096 bits. The target runs these steps in order and 
 #. The equivalence checker proves the routed netlist equal to the RTL of the layout build, with the six macros
    compared at their pins. Only a proof passes. An x of the RTL must be matched by the netlist for every value it
    can take, so no unknown value of the RTL counts as a match.
-#. Two top-level replays of the hgp16 code (MB = 8, NB = 24, Z = 16) run in the event-driven simulator on the
-   synthesized and on the routed netlist, with the kit's cell and SRAM models, from an unknown state.
+#. Four top-level replays run in the event-driven simulator on the synthesized and on the routed netlist, with the
+   kit's cell and SRAM models, from an unknown state. Two use the hgp16 code (MB = 8, NB = 24, Z = 16).
    ``replay_random_hgp`` has 50 decisions with real decoding and the post-processor disabled. ``replay_osd_layout``
    has 15 decisions at cap 4 with OSD enabled at K 16 (the K_MAX of the layout build) and L 4. Its frames are solved
    by a sweep winner other than x0, solved by x0, failed or converged, and solved frames are accepted or rejected by
    the check mask, the OSD threshold and the cost limit. The OSD counters and both OSD histograms are read back
-   twice. The port checker of the testbench fails a test if any control output (``s_axis_tready_o``,
+   twice. ``replay_osd_sliding`` runs sliding-window attempts whose middle windows are solved or failed by OSD,
+   with the carry patch, and ``replay_osd_fail`` has OSD failures on unsatisfiable residuals. The port checker of the testbench fails a test if any control output (``s_axis_tready_o``,
    ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``, ``m_axis_tlast_o``) is x or z in any cycle after
    reset.
 
-Every step passed in the last run, on the RTL with the ordered-statistics post-processor (about 35 minutes on a
-shared 8-core machine), and its figures are given in the results
-table of the README. The layout is timed with the kit's standard-cell Liberty files (``SLOW_LIB_FILES`` and
-``FAST_LIB_FILES`` in syn/layout/config.mk), the same files that synthesis and the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF timing were not run. That run replayed
-``replay_random_hgp`` only. ``make pnr-gates`` with both replays was then run on the netlists of that run and
-passed on both, the two replays taking 16 to 27 s of wall time per netlist. The gate-level replays have no sliding-window attempt,
-timeout, flush or reset.
+Every step passed in the last run, on the RTL with the ordered-statistics post-processor after its second round of
+timing work (about 10 minutes on a shared 8-core machine), and its figures are given in the results table of the
+README. The four replays took 10 to 13 s of wall time per netlist. The layout is timed with the kit's standard-cell
+Liberty files (``SLOW_LIB_FILES`` and ``FAST_LIB_FILES`` in syn/layout/config.mk), the same files that synthesis and
+the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF
+timing were not run. The gate-level replays have no timeout, flush or reset.
 Open points are kept in dv/known_issues.txt.

@@ -107,13 +107,13 @@ changes below, which the specification states:
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 99.0% and 98.7% on the full-size build alone, 85 of 86 cover properties hit (known issue `ingest-carry-cover`) | `make coverage` |
-| Cells of the layout build, synthesis | none stated | 386,926 cells, 28,936 registers, 6 SRAM macros | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 418,603 standard cells and 6 SRAM macros, 5.32 mm2 of cells in a 10.30 mm2 core, 51.6% utilization | `make pnr` |
-| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.780 ns / 6.514 ns | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.275 ns / 0.158 ns | `make pnr` |
+| Cells of the layout build, synthesis | none stated | 387,500 cells, 28,936 registers, 6 SRAM macros | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 427,381 standard cells and 6 SRAM macros, 5.37 mm2 of cells in a 10.31 mm2 core, 52.1% utilization | `make pnr` |
+| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.899 ns / 6.332 ns | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.225 ns / 0.145 ns | `make pnr` |
 | Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
 | Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
-| Replays of the hgp16 code on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both, 50 of 50 decisions matched in `replay_random_hgp` (no OSD frame) and 15 of 15 in `replay_osd_layout` (K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), no x or z on a control output after reset. The OSD replay was run on the netlists of the last `make pnr` | `make pnr` (step `make pnr-gates`) |
+| Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset | `make pnr` (step `make pnr-gates`) |
 
 The comparison figures are given in doc/verification.rst. The `make synth` timing figures are the synthesis estimate
 of the layout, taken from the timing report that `make synth` writes into its build folder. `make synth
@@ -163,7 +163,7 @@ depths), and `make mutants` runs the planted faults of the units listed in dv/mu
 
 `make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock OpenROAD-
 flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the routed
-netlist equal to the RTL and replays two tests on the synthesized and the routed netlist. It takes 30 to 60 minutes
+netlist equal to the RTL and replays four tests on the synthesized and the routed netlist. It takes 30 to 60 minutes
 on a shared 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
 tools/ (tools/tools.mk, tools/README.rst).
 
