@@ -124,7 +124,7 @@ post-processor, which did not finish in the time tried, known issue `formal-osd`
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
 instead of 32), not of the full build. The full build, at about 1.38 million cells, is only synthesized and timed
 (`make synth`), because its layout would take the flow several times as long as the layout build's, which took about
-35 minutes with the post-processor on a shared 8-core machine. The layout build keeps every unit and the whole
+10 to 35 minutes with the post-processor on a shared 8-core machine. The layout build keeps every unit and the whole
 structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 387,000 cells, and its LLR and support
 tables map to six SRAM macros through the RAM wrapper's own mapping. Its timing is a sign-off of that structure at 64
 MHz, not of the full-size wire lengths. The steps of `make pnr` are described in doc/verification.rst, and the tools
@@ -163,7 +163,7 @@ depths), and `make mutants` runs the planted faults of the units listed in dv/mu
 
 `make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock OpenROAD-
 flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the routed
-netlist equal to the RTL and replays four tests on the synthesized and the routed netlist. It takes 30 to 60 minutes
+netlist equal to the RTL and replays four tests on the synthesized and the routed netlist. It took 10 to 60 minutes in its runs
 on a shared 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
 tools/ (tools/tools.mk, tools/README.rst).
 
