@@ -257,6 +257,29 @@ def sim_command(template, filelist, test, seed, folder, size="full"):
     return ["bash", "-c", text]
 
 
+def vector_bytes(test):
+    for arg in test.plusargs:
+        if arg.startswith("+VECTORS="):
+            path = Path(arg.split("=", 1)[1])
+            return path.stat().st_size if path.exists() else 0
+    return 0
+
+
+def start_order(runs):
+    """Indexes of the runs, the longest expected first: the random regression, then the full-size tests,
+    then the rest. In each group the directed tests come before the replays, which go by vector file size."""
+    def key(index):
+        test = runs[index][2]
+        if getattr(test, "verilator_only", False):
+            group = 0
+        elif test.size == "full":
+            group = 1
+        else:
+            group = 2
+        return group, test.test_arg == "replay", -vector_bytes(test), index
+    return sorted(range(len(runs)), key=key)
+
+
 def passed(code, log, unit=False):
     text = Path(log).read_text(errors="replace")
     if unit:
@@ -396,23 +419,32 @@ def main():
         code, seconds = run(command, log, args.timeout)
         return label, test, passed(code, log, bool(test.unit)), seconds, log
 
+    # started longest first and reported as they end, then listed in the order of the run list
     started = time.time()
-    results = []
+    outcomes = [None] * len(runs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for label, test, ok, seconds, log in pool.map(execute, runs):
-            known_reason = known.get(test.name) or known.get(label)
-            if ok:
-                state = "PASS"
-            elif known_reason is not None:
-                state = "KNOWN"
-            else:
-                state = "FAIL"
-            detail = f" ({known_reason})" if state == "KNOWN" else ""
-            if ok and known_reason is not None:
-                detail = " (listed as a known issue, now passes)"
-            where = f"  log {log}" if not ok else ""
-            print(f"{state:5} {label:36} {seconds:6.1f} s{detail}{where}", flush=True)
-            results.append(state)
+        futures = {pool.submit(execute, runs[index]): index for index in start_order(runs)}
+        for count, future in enumerate(concurrent.futures.as_completed(futures), start=1):
+            outcomes[futures[future]] = future.result()
+            label, test, ok, seconds, log = outcomes[futures[future]]
+            print(f"ended {count}/{len(runs)}: {label} {'passed' if ok else 'did not pass'} "
+                  f"({seconds:.0f} s, {time.time() - started:.0f} s from the start)", flush=True)
+
+    results = []
+    for label, test, ok, seconds, log in outcomes:
+        known_reason = known.get(test.name) or known.get(label)
+        if ok:
+            state = "PASS"
+        elif known_reason is not None:
+            state = "KNOWN"
+        else:
+            state = "FAIL"
+        detail = f" ({known_reason})" if state == "KNOWN" else ""
+        if ok and known_reason is not None:
+            detail = " (listed as a known issue, now passes)"
+        where = f"  log {log}" if not ok else ""
+        print(f"{state:5} {label:36} {seconds:6.1f} s{detail}{where}", flush=True)
+        results.append(state)
 
     passed_count = results.count("PASS")
     failed_count = results.count("FAIL") + len(failures_to_build)
