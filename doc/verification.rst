@@ -543,11 +543,8 @@ matched in Verilator as well (``make random``). Seed 1 ran 58,400 cycles in 312 
    * - ``make random``, seeds 2 to 8 in parallel, build reused
      - 546 s
 
-The full-size model, compiled at -O0 with coverage, ran 17,900 cycles in 91 s of CPU time (about 200 cycles per
-second), and the event-driven simulator ran 56,800 cycles in 64 s (about 900 per second), so one seed of the random
-regression (50,000 to 75,000 cycles) takes 250 to 380 s of CPU time in Verilator. A build with the evaluation code at
--O1 was started for comparison but had compiled 5 of about 600 files after 30 minutes under that load and was stopped,
-so whether -O1 pays for its longer compile was not measured and -O0 was kept.
+The times above were measured with the full-size model at -O0. At -O1, where it is compiled now, the seeds run about
+five times as fast (Coverage run time, under CI run time).
 
 ``make random RANDOM_SEEDS="9 10 11" RANDOM_JOBS=1000`` runs a longer regression outside CI in the same build folder
 as ``make coverage``, so the full-size model is not built twice. ``RANDOM_TIMEOUT`` (3,600 s by default) bounds each
@@ -604,6 +601,63 @@ had half the cores. The script now gives coverage every core, so that the 8 seed
 planted faults and most proofs have ended. That change was made after the run and has not been timed. The coverage
 figures of the Coverage section come from a separate complete ``make coverage`` run (4,407 s at load average 15 to
 24).
+
+Coverage run time
+~~~~~~~~~~~~~~~~~
+
+The test runner starts the runs with the longest expected first: the random regression, then the full-size tests
+and replays, then the reduced-build runs and the unit testbenches. In each group the directed tests start before the
+replays, and the replays go by the size of their vector file. Each run is reported when it ends, and the results are
+listed in the order of the run list at the end.
+
+The full-size model of ``make coverage`` (and ``make random``) has its evaluation code compiled at -O1 and its slow
+(construction) code at -O0. The testbench's test program is a single coroutine of about 150,000 lines, which -O1 had
+not compiled after 1,250 s of CPU time, so the runner moves every generated source with a coroutine longer than 20,000
+lines to the slow code. The reduced and unit models stay at -O0, because their runs take 66 s of CPU time in all. The
+figures below were measured on the shared 8-core machine at load 5 to 15, with at most two jobs of their own, and with
+coverage on. A cycle is one period of the testbench clock, which is 10 units of the time stamps in the logs.
+
+.. list-table:: Full-size coverage model of ``make coverage`` by compile level
+   :header-rows: 1
+
+   * - Step
+     - -O0
+     - -O1
+   * - verilation (Verilator front end, 8 output groups)
+     - 110 s
+     - 110 s
+   * - C++ compile, CPU time of all files
+     - 361 s
+     - 593 s
+   * - C++ compile, longest file (the test program, at -O0 in both)
+     - 90 s
+     - 90 s
+   * - smoke on the full-size build (3,161 cycles), CPU time
+     - 53.2 s
+     - 11.7 s
+   * - osd_latency (8,264 cycles), CPU time
+     - 162.7 s
+     - 29.4 s
+   * - replay_full_size (8,454 cycles), CPU time
+     - 178.5 s
+     - 30.0 s
+   * - cycles per CPU second
+     - 47 to 60
+     - 270 to 282
+
+At 8 jobs the compile of either level is bounded by the test program's file, so the two builds take about the same
+wall time (about 220 s on an idle machine, verilation included). The coverage data of smoke, osd_latency and
+replay_full_size are the same at both levels, point for point and count for count (3,745 points). In the CI run of
+the table above the eight seeds took 1,484 to 2,308 s of CPU time at -O0 for 81,861 to 135,765 cycles, so at -O1 they
+should take about 290 to 490 s.
+
+On an idle 8-core machine ``make coverage`` (vectors already written) should take about 1,000 s: the full-size build
+220 s, the reduced build and the unit builds about 150 s (they are built one after another, before the runs), the
+runs about 560 s, and the merge and report less than 30 s. The run figure schedules the per-run CPU times of the CI
+run above on 8 jobs in the runner's start order, with every full-size run divided by 4.5, the smallest speed-up
+measured. At -O0 the same schedule gives 2,480 s for the runs in the new order and 2,800 s in the old one. In CI the
+proofs, the planted faults and the tests share the machine with coverage, so it will take longer there. Neither
+``make coverage`` nor ``.ci/run`` has been run in full with these changes.
 
 Assertions
 ----------
