@@ -240,15 +240,17 @@ def coroutine_classes(folder):
         source = folder / f"{name}.cpp"
         text = source.read_text(errors="replace")
         members = re.findall(r'^#include "(\S+)\.cpp"$', text, re.M)
-        if not members:
+        if not members and "// slow code: " not in text:
             (moved if long_coroutine(source) else fast).append(name)
             continue
+        # the group file keeps a line for each source taken out, in case verilation is skipped next time
         fast.append(name)
-        for member in members:
-            if long_coroutine(folder / f"{member}.cpp"):
-                text = text.replace(f'#include "{member}.cpp"\n', "")
-                moved.append(member)
-        source.write_text(text)
+        taken = [member for member in members if long_coroutine(folder / f"{member}.cpp")]
+        for member in taken:
+            text = text.replace(f'#include "{member}.cpp"\n', f"// slow code: {member}.cpp\n")
+        if taken:
+            source.write_text(text)
+        moved += re.findall(r"^// slow code: (\S+)\.cpp$", text, re.M)
     return [f"VM_CLASSES_FAST={' '.join(fast)}", f"VM_CLASSES_SLOW={' '.join(moved + lists['VM_CLASSES_SLOW'])}"]
 
 
@@ -414,9 +416,15 @@ def main():
             print("0 passed, 1 failed")
             return 1
 
+    unknown = [name for name in simulators if name not in ("verilator", "sim")]
+    if unknown:
+        parser.error(f"unknown simulator {unknown[0]}")
+
     # one run per simulator; Verilator takes the full-size tests only when that build is asked for
     runs = []
     failures_to_build = []
+    builds = []
+    builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
     for simulator in simulators:
         if simulator == "verilator":
             chosen = []
@@ -428,16 +436,16 @@ def main():
             left = len(tests) - len(chosen)
             if left:
                 print(f"verilator: {left} full-size tests not run (--verilator-size full runs them)")
+            # The models are built one at a time, the full-size one first, while the runs of the models already
+            # built go on, so the reduced and unit builds overlap the random regression.
             binaries = {}
             for size in sorted({size for test, size in chosen if not test.unit}):
-                binaries[size] = build_verilator(build, size, args.filelist, args.coverage, args.jobs)
-                if binaries[size] is None:
-                    failures_to_build.append(f"verilator-{size}")
+                binaries[size] = builder.submit(build_verilator, build, size, args.filelist, args.coverage, args.jobs)
+                builds.append((f"verilator-{size}", binaries[size]))
             for test, size in chosen:
                 if test.unit:
-                    binary = build_verilator_unit(build, test, size, args.jobs, args.coverage)
-                    if binary is None:
-                        failures_to_build.append(f"verilator-{test.name}")
+                    binary = builder.submit(build_verilator_unit, build, test, size, args.jobs, args.coverage)
+                    builds.append((f"verilator-{test.name}", binary))
                     runs.append(("verilator", size, test, binary))
                 else:
                     runs.append(("verilator", size, test, binaries[size]))
@@ -454,8 +462,6 @@ def main():
                     runs.append(("sim", "full", test, write_unit_filelist(build, test)))
                 else:
                     runs.append(("sim", sim_size, test, write_sim_filelist(build, sim_size, args.filelist)))
-        else:
-            parser.error(f"unknown simulator {simulator}")
 
     if not runs and not failures_to_build:
         print("no test to run")
@@ -466,6 +472,8 @@ def main():
         simulator, size, test, target = item
         label = f"{test.name}[{simulator}]"
         log = build / "logs" / f"{test.name}-{simulator}.log"
+        if isinstance(target, concurrent.futures.Future):
+            target = target.result()
         if target is None:
             return label, test, False, 0.0, log
         if simulator == "sim" and test.name == "random_init" and not os.environ.get("IMB_SIM_RANDOM_INIT"):
@@ -488,6 +496,9 @@ def main():
             label, test, ok, seconds, log = outcomes[futures[future]]
             print(f"ended {count}/{len(runs)}: {label} {'passed' if ok else 'did not pass'} "
                   f"({seconds:.0f} s, {time.time() - started:.0f} s from the start)", flush=True)
+
+    builder.shutdown()
+    failures_to_build = [name for name, binary in builds if binary.result() is None] + failures_to_build
 
     results = []
     for label, test, ok, seconds, log in outcomes:
