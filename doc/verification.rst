@@ -608,12 +608,14 @@ Coverage run time
 The test runner starts the runs with the longest expected first: the random regression, then the full-size tests
 and replays, then the reduced-build runs and the unit testbenches. In each group the directed tests start before the
 replays, and the replays go by the size of their vector file. Each run is reported when it ends, and the results are
-listed in the order of the run list at the end.
+listed in the order of the run list at the end. The Verilator models are built one at a time, the full-size model
+first, and the runs of a model start as soon as it is built, so the reduced and unit builds overlap the random
+regression.
 
 The full-size model of ``make coverage`` (and ``make random``) has its evaluation code compiled at -O1 and its slow
 (construction) code at -O0. The testbench's test program is a single coroutine of about 150,000 lines, which -O1 had
-not compiled after 1,250 s of CPU time, so the runner moves every generated source with a coroutine longer than 20,000
-lines to the slow code. The reduced and unit models stay at -O0, because their runs take 66 s of CPU time in all. The
+not compiled after 20 minutes, so the runner moves every generated source with a coroutine longer than 20,000
+lines to the slow code. The reduced and unit models stay at -O0, because their runs take 67 s of CPU time in all. The
 figures below were measured on the shared 8-core machine at load 5 to 15, with at most two jobs of their own, and with
 coverage on. A cycle is one period of the testbench clock, which is 10 units of the time stamps in the logs.
 
@@ -645,19 +647,21 @@ coverage on. A cycle is one period of the testbench clock, which is 10 units of 
      - 47 to 60
      - 270 to 282
 
-At 8 jobs the compile of either level is bounded by the test program's file, so the two builds take about the same
-wall time (about 220 s on an idle machine, verilation included). The coverage data of smoke, osd_latency and
+Run side by side, osd_latency took 160.5 s at -O0 and 31.1 s at -O1. At 8 jobs the compile of either level is
+bounded by the test program's file, so the two builds take about the same wall time (about 220 s on an idle machine,
+verilation included). -O2 was not pursued, because one evaluation function of 194,000 lines, which -O1 compiles in
+20 s, had not compiled at -O2 after 14 minutes. The coverage data of smoke, osd_latency and
 replay_full_size are the same at both levels, point for point and count for count (3,745 points). In the CI run of
 the table above the eight seeds took 1,484 to 2,308 s of CPU time at -O0 for 81,861 to 135,765 cycles, so at -O1 they
-should take about 290 to 490 s.
+should take about 290 to 500 s.
 
-On an idle 8-core machine ``make coverage`` (vectors already written) should take about 1,000 s: the full-size build
-220 s, the reduced build and the unit builds about 150 s (they are built one after another, before the runs), the
-runs about 560 s, and the merge and report less than 30 s. The run figure schedules the per-run CPU times of the CI
-run above on 8 jobs in the runner's start order, with every full-size run divided by 4.5, the smallest speed-up
-measured. At -O0 the same schedule gives 2,480 s for the runs in the new order and 2,800 s in the old one. In CI the
-proofs, the planted faults and the tests share the machine with coverage, so it will take longer there. Neither
-``make coverage`` nor ``.ci/run`` has been run in full with these changes.
+On an idle 8-core machine ``make coverage`` (vectors already written) should take about 850 s: the full-size build
+220 s, the runs about 580 s, and the merge and report less than 30 s. The run figure schedules the per-run CPU times
+of the CI run above on 8 jobs in the runner's start order, with every full-size run divided by 4.5, the smallest
+speed-up measured, and adds the reduced and unit builds (about 110 s of CPU time) spread over the 8 cores. At -O0 the
+same schedule gives 2,480 s for the runs in the new order and 2,800 s in the old one. In CI the proofs, the planted
+faults and the tests share the machine with coverage, so it will take longer there. Neither ``make coverage`` nor
+``.ci/run`` has been run in full with these changes.
 
 Assertions
 ----------
