@@ -436,8 +436,7 @@ def main():
             left = len(tests) - len(chosen)
             if left:
                 print(f"verilator: {left} full-size tests not run (--verilator-size full runs them)")
-            # The models are built one at a time, the full-size one first, while the runs of the models already
-            # built go on, so the reduced and unit builds overlap the random regression.
+            # one build at a time, the full-size model first, while the runs of the models already built go on
             binaries = {}
             for size in sorted({size for test, size in chosen if not test.unit}):
                 binaries[size] = builder.submit(build_verilator, build, size, args.filelist, args.coverage, args.jobs)
