@@ -643,23 +643,28 @@ coverage on. A cycle is one period of the testbench clock, which is 10 units of 
    * - replay_full_size (8,454 cycles), CPU time
      - 178.5 s
      - 30.0 s
+   * - random_4 (87,477 cycles), CPU time
+     - 1,484 s (CI run)
+     - 174 s
    * - cycles per CPU second
      - 47 to 60
-     - 270 to 282
+     - 270 to 500
 
 Run side by side, osd_latency took 160.5 s at -O0 and 31.1 s at -O1. At 8 jobs the compile of either level is
 bounded by the test program's file, so the two builds take about the same wall time (about 220 s on an idle machine,
 verilation included). -O2 was not pursued, because one evaluation function of 194,000 lines, which -O1 compiles in
 20 s, had not compiled at -O2 after 14 minutes. The coverage data of smoke, osd_latency and
 replay_full_size are the same at both levels, point for point and count for count (3,745 points). In the CI run of
-the table above the eight seeds took 1,484 to 2,308 s of CPU time at -O0 for 81,861 to 135,765 cycles, so at -O1 they
-should take about 290 to 500 s.
+the table above the eight seeds took 1,484 to 2,308 s of CPU time at -O0 for 81,861 to 135,765 cycles. Seed 4 ran 8.5
+times as fast at -O1. If the other seeds gain as much, they take 175 to 270 s at -O1, and at the gain of the directed
+tests (4.5 to 6) they take 290 to 500 s.
 
-On an idle 8-core machine ``make coverage`` (vectors already written) should take about 850 s: the full-size build
-220 s, the runs about 580 s, and the merge and report less than 30 s. The run figure schedules the per-run CPU times
-of the CI run above on 8 jobs in the runner's start order, with every full-size run divided by 4.5, the smallest
-speed-up measured, and adds the reduced and unit builds (about 110 s of CPU time) spread over the 8 cores. At -O0 the
-same schedule gives 2,480 s for the runs in the new order and 2,800 s in the old one. In CI the proofs, the planted
+On an idle 8-core machine ``make coverage`` (vectors already written) should take about 650 s, and 850 s if the seeds
+gain no more than the directed tests: the full-size build 220 s, the runs 380 to 580 s, and the merge and report less
+than 30 s. The run figures schedule the per-run CPU times of the CI run above on 8 jobs in the runner's start order,
+with the seeds divided by 8.3 or 4.5 and the other full-size runs by 4.5, and add the reduced and unit builds (about
+110 s of CPU time) spread over the 8 cores. At -O0 the same schedule gives 2,480 s for the runs in the new order and
+2,800 s in the old one. In CI the proofs, the planted
 faults and the tests share the machine with coverage, so it will take longer there. Neither ``make coverage`` nor
 ``.ci/run`` has been run in full with these changes.
 
