@@ -89,7 +89,7 @@ VERILATOR_FLAGS = [
 ]
 # the reduced and unit models run short tests, so their compile is kept short
 VERILATOR_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-# The full-size model runs the long tests and the random regression, and at -O1 it runs about five times as
+# The full-size model runs the long tests and the random regression, and at -O1 it runs five to eight times as
 # fast as at -O0. A source with a coroutine longer than COROUTINE_LINES is moved to the slow code at -O0, because
 # the test program is one coroutine of about 150,000 lines that -O1 had not compiled after 20 minutes.
 FULL_MAKEFLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
