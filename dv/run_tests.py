@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -86,8 +87,13 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--output-split", "3000",
 ]
-# the generated model is large, and an optimizing compile costs more than it saves
+# the reduced and unit models run short tests, so their compile is kept short
 VERILATOR_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# The full-size model runs the long tests and the random regression, and at -O1 it runs five to eight times as
+# fast as at -O0. A source with a coroutine longer than COROUTINE_LINES is moved to the slow code at -O0, because
+# the test program is one coroutine of about 150,000 lines that -O1 had not compiled after 20 minutes.
+FULL_MAKEFLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+COROUTINE_LINES = 20000
 
 # random-geometry regression: replayed at full size in Verilator only, with random backpressure and stalls
 RANDOM_PLUSARGS = ["+BP=75", "+GAPS=2", "+STALLS=30", "+STALL_MAX=3000", "+WATCHDOG=200000000"]
@@ -186,11 +192,66 @@ def build_verilator(build, size, extra, coverage, jobs):
         command += ["--coverage-line", "--coverage-user"]
     for name in file_lists(size, extra):
         command += ["-f", name]
-    command += ["--top-module", TOP, "-Mdir", str(folder), "-o", "Vtb_top", "-j", str(jobs),
-                "-MAKEFLAGS", VERILATOR_MAKEFLAGS]
-    code, seconds = run(command, folder / "build.log", timeout=3600)
+    command += ["--top-module", TOP, "-Mdir", str(folder), "-o", "Vtb_top", "-j", str(jobs)]
+    started = time.time()
+    if size == "full":
+        command = [flag for flag in command if flag != "--binary"] + ["--main", "--exe"]
+        code, _ = run(command, folder / "build.log", timeout=3600)
+        if code == 0:
+            make = ["make", "-C", str(folder), "-f", "Vtb_top.mk", "-j", str(jobs)] + FULL_MAKEFLAGS
+            code, _ = run(make + coroutine_classes(folder), folder / "compile.log", timeout=3600)
+    else:
+        code, _ = run(command + ["-MAKEFLAGS", VERILATOR_MAKEFLAGS], folder / "build.log", timeout=3600)
+    seconds = time.time() - started
     print(f"build verilator {size}: {'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)", flush=True)
     return folder / "Vtb_top" if code == 0 else None
+
+
+def long_coroutine(path):
+    """Whether a generated source defines a coroutine longer than COROUTINE_LINES."""
+    first = None
+    with open(path, errors="replace") as handle:
+        for number, line in enumerate(handle):
+            if line.startswith("VlCoroutine "):
+                first = number
+            elif first is not None and line.startswith("}"):
+                if number - first > COROUTINE_LINES:
+                    return True
+                first = None
+    return False
+
+
+def coroutine_classes(folder):
+    """Make variables that move every generated source with a long coroutine from the fast to the slow code.
+    A source compiled within a group file is taken out of its group."""
+    lists = {"VM_CLASSES_FAST": [], "VM_CLASSES_SLOW": []}
+    current = None
+    for line in (folder / "Vtb_top_classes.mk").read_text().splitlines():
+        words = line.split()
+        if words and words[0] in lists:
+            current = lists[words[0]]
+        elif current is not None and words and words[0] != "\\":
+            current.append(words[0])
+        else:
+            current = None
+
+    fast, moved = [], []
+    for name in lists["VM_CLASSES_FAST"]:
+        source = folder / f"{name}.cpp"
+        text = source.read_text(errors="replace")
+        members = re.findall(r'^#include "(\S+)\.cpp"$', text, re.M)
+        if not members and "// slow code: " not in text:
+            (moved if long_coroutine(source) else fast).append(name)
+            continue
+        # the group file keeps a line for each source taken out, in case verilation is skipped next time
+        fast.append(name)
+        taken = [member for member in members if long_coroutine(folder / f"{member}.cpp")]
+        for member in taken:
+            text = text.replace(f'#include "{member}.cpp"\n', f"// slow code: {member}.cpp\n")
+        if taken:
+            source.write_text(text)
+        moved += re.findall(r"^// slow code: (\S+)\.cpp$", text, re.M)
+    return [f"VM_CLASSES_FAST={' '.join(fast)}", f"VM_CLASSES_SLOW={' '.join(moved + lists['VM_CLASSES_SLOW'])}"]
 
 
 def build_verilator_unit(build, test, size, jobs, coverage):
@@ -255,6 +316,29 @@ def sim_command(template, filelist, test, seed, folder, size="full"):
         text += " " + options
     text = text.replace("{plusargs}", plusargs)
     return ["bash", "-c", text]
+
+
+def vector_bytes(test):
+    for arg in test.plusargs:
+        if arg.startswith("+VECTORS="):
+            path = Path(arg.split("=", 1)[1])
+            return path.stat().st_size if path.exists() else 0
+    return 0
+
+
+def start_order(runs):
+    """Indexes of the runs, the longest expected first: the random regression, then the full-size tests,
+    then the rest. In each group the directed tests come before the replays, which go by vector file size."""
+    def key(index):
+        test = runs[index][2]
+        if getattr(test, "verilator_only", False):
+            group = 0
+        elif test.size == "full":
+            group = 1
+        else:
+            group = 2
+        return group, test.test_arg == "replay", -vector_bytes(test), index
+    return sorted(range(len(runs)), key=key)
 
 
 def passed(code, log, unit=False):
@@ -332,9 +416,15 @@ def main():
             print("0 passed, 1 failed")
             return 1
 
+    unknown = [name for name in simulators if name not in ("verilator", "sim")]
+    if unknown:
+        parser.error(f"unknown simulator {unknown[0]}")
+
     # one run per simulator; Verilator takes the full-size tests only when that build is asked for
     runs = []
     failures_to_build = []
+    builds = []
+    builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
     for simulator in simulators:
         if simulator == "verilator":
             chosen = []
@@ -346,16 +436,15 @@ def main():
             left = len(tests) - len(chosen)
             if left:
                 print(f"verilator: {left} full-size tests not run (--verilator-size full runs them)")
+            # one build at a time, the full-size model first, while the runs of the models already built go on
             binaries = {}
             for size in sorted({size for test, size in chosen if not test.unit}):
-                binaries[size] = build_verilator(build, size, args.filelist, args.coverage, args.jobs)
-                if binaries[size] is None:
-                    failures_to_build.append(f"verilator-{size}")
+                binaries[size] = builder.submit(build_verilator, build, size, args.filelist, args.coverage, args.jobs)
+                builds.append((f"verilator-{size}", binaries[size]))
             for test, size in chosen:
                 if test.unit:
-                    binary = build_verilator_unit(build, test, size, args.jobs, args.coverage)
-                    if binary is None:
-                        failures_to_build.append(f"verilator-{test.name}")
+                    binary = builder.submit(build_verilator_unit, build, test, size, args.jobs, args.coverage)
+                    builds.append((f"verilator-{test.name}", binary))
                     runs.append(("verilator", size, test, binary))
                 else:
                     runs.append(("verilator", size, test, binaries[size]))
@@ -372,8 +461,6 @@ def main():
                     runs.append(("sim", "full", test, write_unit_filelist(build, test)))
                 else:
                     runs.append(("sim", sim_size, test, write_sim_filelist(build, sim_size, args.filelist)))
-        else:
-            parser.error(f"unknown simulator {simulator}")
 
     if not runs and not failures_to_build:
         print("no test to run")
@@ -384,6 +471,8 @@ def main():
         simulator, size, test, target = item
         label = f"{test.name}[{simulator}]"
         log = build / "logs" / f"{test.name}-{simulator}.log"
+        if isinstance(target, concurrent.futures.Future):
+            target = target.result()
         if target is None:
             return label, test, False, 0.0, log
         if simulator == "sim" and test.name == "random_init" and not os.environ.get("IMB_SIM_RANDOM_INIT"):
@@ -396,23 +485,35 @@ def main():
         code, seconds = run(command, log, args.timeout)
         return label, test, passed(code, log, bool(test.unit)), seconds, log
 
+    # started longest first and reported as they end, then listed in the order of the run list
     started = time.time()
-    results = []
+    outcomes = [None] * len(runs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for label, test, ok, seconds, log in pool.map(execute, runs):
-            known_reason = known.get(test.name) or known.get(label)
-            if ok:
-                state = "PASS"
-            elif known_reason is not None:
-                state = "KNOWN"
-            else:
-                state = "FAIL"
-            detail = f" ({known_reason})" if state == "KNOWN" else ""
-            if ok and known_reason is not None:
-                detail = " (listed as a known issue, now passes)"
-            where = f"  log {log}" if not ok else ""
-            print(f"{state:5} {label:36} {seconds:6.1f} s{detail}{where}", flush=True)
-            results.append(state)
+        futures = {pool.submit(execute, runs[index]): index for index in start_order(runs)}
+        for count, future in enumerate(concurrent.futures.as_completed(futures), start=1):
+            outcomes[futures[future]] = future.result()
+            label, test, ok, seconds, log = outcomes[futures[future]]
+            print(f"ended {count}/{len(runs)}: {label} {'passed' if ok else 'did not pass'} "
+                  f"({seconds:.0f} s, {time.time() - started:.0f} s from the start)", flush=True)
+
+    builder.shutdown()
+    failures_to_build = [name for name, binary in builds if binary.result() is None] + failures_to_build
+
+    results = []
+    for label, test, ok, seconds, log in outcomes:
+        known_reason = known.get(test.name) or known.get(label)
+        if ok:
+            state = "PASS"
+        elif known_reason is not None:
+            state = "KNOWN"
+        else:
+            state = "FAIL"
+        detail = f" ({known_reason})" if state == "KNOWN" else ""
+        if ok and known_reason is not None:
+            detail = " (listed as a known issue, now passes)"
+        where = f"  log {log}" if not ok else ""
+        print(f"{state:5} {label:36} {seconds:6.1f} s{detail}{where}", flush=True)
+        results.append(state)
 
     passed_count = results.count("PASS")
     failed_count = results.count("FAIL") + len(failures_to_build)
