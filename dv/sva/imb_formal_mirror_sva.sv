@@ -643,3 +643,110 @@ bind imb_code_store imb_formal_store_mirror_sva u_formal_store_mirror_sva (
 );
 
 bind imb_osd imb_formal_osd_mirror_sva u_formal_osd_mirror_sva (.*);
+
+module imb_formal_osd_join_mirror_sva
+  import imb_pkg::*;
+(
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input osd_start_t                    core_osd_start,
+    input logic                          core_osd_abort,
+    input row_slots_t       [MB_MAX-1:0] core_osd_rows,
+    input window_syndrome_t              core_osd_residual,
+    input lane_mask_t                    core_osd_lane_valid,
+    input conf_start_t                   core_conf_start,
+    input logic                          conf_osd_tap_valid,
+    input osd_result_t                   osd_core_result,
+    input logic                          core_idle,
+    input logic                          core_osd,
+    input logic             [NB_MAX-1:0] post_we,
+    input logic             [  NB_W-1:0] job_nb,
+    input bank_cfg_array_t               store_cfg,
+    input bank_cfg_t                     job_cfg,
+    input logic             [BANK_W-1:0] job_bank
+);
+
+  logic              pending_q;
+  logic [NB_MAX-1:0] code_columns;
+
+  // pass started and neither aborted nor answered
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else if (core_osd_start.valid) begin
+      pending_q <= 1'b1;
+    end else if (core_osd_abort || osd_core_result.valid) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int col = 0; col < NB_MAX; col++) begin
+      code_columns[col] = (NB_W'(col) < job_nb);
+    end
+  end
+
+  // the job keeps the fields of its bank
+  a_job_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !core_idle
+    |-> (job_cfg.osd == store_cfg[job_bank].osd)
+        && (job_cfg.geometry == store_cfg[job_bank].geometry));
+
+  // what the unit proofs of imb_osd assume of the core
+  a_osd_start_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd_start.valid
+    |-> (core_osd_start.k >= OSD_K_W'(1)) && (core_osd_start.k <= OSD_K_W'(K_MAX))
+        && (core_osd_start.order <= OSD_ORDER_W'(OSD_ORDER_MAX))
+        && (core_osd_start.mb >= MB_W'(1)) && (core_osd_start.mb <= MB_W'(MB_MAX))
+        && (core_osd_start.nb >= NB_W'(1)) && (core_osd_start.nb <= NB_W'(NB_MAX))
+        && (core_osd_start.z >= Z_W'(2)) && (core_osd_start.z <= Z_W'(Z_MAX)));
+
+  a_osd_start_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd_start.valid |-> !pending_q && !core_osd_abort);
+
+  a_osd_no_tap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pending_q |-> !core_conf_start.valid && !conf_osd_tap_valid);
+
+  a_osd_abort_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_osd_abort |-> pending_q);
+
+  // the job seen by a pass does not change under it
+  a_osd_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q && $past(
+      pending_q
+  ) |-> $stable(
+      core_osd_rows
+  ) && $stable(
+      core_osd_residual
+  ) && $stable(
+      core_osd_lane_valid
+  ));
+
+  // no pass outlives its job, and the posteriors hold while one runs
+  a_osd_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_idle |-> !pending_q && !core_osd_start.valid && !core_osd_abort);
+
+  a_osd_pending_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> core_osd);
+
+  a_osd_post_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_osd |-> ((post_we & code_columns) == '0));
+
+endmodule
+
+// core states by their encoding (idle 0, OSD 6), as at the bind of imb_core
+bind imb_top imb_formal_osd_join_mirror_sva u_formal_osd_join_mirror_sva (
+    .*,
+    .core_idle(u_core.state_q == 3'd0),
+    .core_osd (u_core.state_q == 3'd6),
+    .post_we  (u_core.u_posterior.post_we),
+    .job_nb   (u_core.job_cfg_q.geometry.nb),
+    .job_cfg  (u_core.job_cfg_q),
+    .job_bank (u_core.job_q.bank)
+);
