@@ -1,7 +1,10 @@
 module imb_formal_core_osd
   import imb_pkg::*;
 #(
+    // property of the core harness, 4 for none
     parameter int unsigned PROPERTY = 3,
+    // 1 adds the OSD rules below
+    parameter bit JOIN = 1'b1,
     parameter bit FIXED_CODE = 1'b0,
     parameter bit PROGRESS = 1'b1,
     parameter bit READY_ALWAYS = 1'b0,
@@ -93,54 +96,56 @@ module imb_formal_core_osd
     pending_last_q <= pending;
   end
 
-  // The job keeps the fields of its bank. This helps the start check below,
-  // which otherwise has to rediscover it from the constant configuration.
-  always_comb begin
-    if (rst_ni && !core_idle) begin
-      assert (u_harness.u_core.job_cfg_q.osd
-              == u_harness.store_cfg[u_harness.u_core.job_q.bank].osd);
-      assert (u_harness.u_core.job_cfg_q.geometry
-              == u_harness.store_cfg[u_harness.u_core.job_q.bank].geometry);
+  if (JOIN) begin : g_join
+    // The job keeps the fields of its bank. This helps the start check below,
+    // which otherwise has to rediscover it from the constant configuration.
+    always_comb begin
+      if (rst_ni && !core_idle) begin
+        assert (u_harness.u_core.job_cfg_q.osd
+                == u_harness.store_cfg[u_harness.u_core.job_q.bank].osd);
+        assert (u_harness.u_core.job_cfg_q.geometry
+                == u_harness.store_cfg[u_harness.u_core.job_q.bank].geometry);
+      end
     end
-  end
 
-  // what the unit proofs of imb_osd assume of the core
-  always_comb begin
-    if (rst_ni) begin
-      assert (!start.valid || ((start.k >= OSD_K_W'(1)) && (start.k <= OSD_K_W'(K_MAX))
-                               && (start.order <= OSD_ORDER_W'(OSD_ORDER_MAX))
-                               && (start.mb >= MB_W'(1)) && (start.mb <= MB_W'(MB_MAX))
-                               && (start.nb >= NB_W'(1)) && (start.nb <= NB_W'(NB_MAX))
-                               && (start.z >= Z_W'(2)) && (start.z <= Z_W'(Z_MAX))));
-      assert (!start.valid || (!pending && !abort));
-      assert (!pending || (!tap_clear && !tap_valid));
-      assert (!abort || pending);
+    // what the unit proofs of imb_osd assume of the core
+    always_comb begin
+      if (rst_ni) begin
+        assert (!start.valid || ((start.k >= OSD_K_W'(1)) && (start.k <= OSD_K_W'(K_MAX))
+                                 && (start.order <= OSD_ORDER_W'(OSD_ORDER_MAX))
+                                 && (start.mb >= MB_W'(1)) && (start.mb <= MB_W'(MB_MAX))
+                                 && (start.nb >= NB_W'(1)) && (start.nb <= NB_W'(NB_MAX))
+                                 && (start.z >= Z_W'(2)) && (start.z <= Z_W'(Z_MAX))));
+        assert (!start.valid || (!pending && !abort));
+        assert (!pending || (!tap_clear && !tap_valid));
+        assert (!abort || pending);
+      end
     end
-  end
 
-  // the job seen by a pass does not change under it
-  always_comb begin
-    if (rst_ni && pending_last_q && pending) begin
-      assert (u_harness.core_osd_rows == rows_last_q);
-      assert (u_harness.core_osd_residual == residual_last_q);
-      assert (u_harness.core_osd_lane_valid == lanes_last_q);
+    // the job seen by a pass does not change under it
+    always_comb begin
+      if (rst_ni && pending_last_q && pending) begin
+        assert (u_harness.core_osd_rows == rows_last_q);
+        assert (u_harness.core_osd_residual == residual_last_q);
+        assert (u_harness.core_osd_lane_valid == lanes_last_q);
+      end
     end
-  end
 
-  // no pass outlives its job, and the posteriors hold while one runs
-  always_comb begin
-    if (rst_ni) begin
-      assert (!core_idle || (!pending && !start.valid && !abort));
-      assert (!pending || core_osd);
-      assert (!core_osd || ((post_we & code_columns) == '0));
+    // no pass outlives its job, and the posteriors hold while one runs
+    always_comb begin
+      if (rst_ni) begin
+        assert (!core_idle || (!pending && !start.valid && !abort));
+        assert (!pending || core_osd);
+        assert (!core_osd || ((post_we & code_columns) == '0));
+      end
     end
-  end
 
-  always_comb begin
-    if (rst_ni) begin
-      cover (abort);
-      cover (u_harness.osd_result_valid && core_osd);
-      cover (u_harness.osd_result_valid && core_osd && u_harness.u_core.job_q.middle);
+    always_comb begin
+      if (rst_ni) begin
+        cover (abort);
+        cover (u_harness.osd_result_valid && core_osd);
+        cover (u_harness.osd_result_valid && core_osd && u_harness.u_core.job_q.middle);
+      end
     end
   end
 
