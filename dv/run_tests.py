@@ -74,6 +74,7 @@ TESTS = [
     ("osd_enable_change", "small"),
     ("osd_backpressure", "small"),
     ("osd_first_cycle", "small"),
+    ("sliding_carry_beat", "small"),
 ]
 
 # unit testbenches: name, file list, top

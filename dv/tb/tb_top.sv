@@ -160,6 +160,8 @@ module tb_top;
 
   tb_tests_osd u_osd ();
 
+  tb_tests_cover u_cover ();
+
   // asserted at any point of a cycle, released just after a rising edge; the bus models drive
   // at the falling edge, so an access or beat queued on return lands in the first cycle after reset
   task automatic apply_reset(input int unsigned hold, input int unsigned phase);
@@ -225,6 +227,7 @@ module tb_top;
       if (!found) u_timing.run(test, found);
       if (!found) u_sliding.run(test, found);
       if (!found) u_osd.run(test, found);
+      if (!found) u_cover.run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
     end
 

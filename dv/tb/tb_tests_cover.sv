@@ -1,0 +1,150 @@
+module tb_tests_cover
+  import imb_pkg::*;
+  import tb_pkg::*;
+  import tb_bus_pkg::*;
+  import tb_lib_pkg::*;
+  import tb_sliding_pkg::*;
+();
+
+  localparam logic [31:0] CMD_CLEAR = 32'h8;
+  localparam logic [31:0] IRQ_ALL = 32'h3F;
+  localparam int unsigned COUNT_DECISIONS = 0;
+  localparam int unsigned COUNT_FRAME_ERRORS = 3;
+  localparam int unsigned COUNT_TIMEOUTS = 4;
+  localparam int unsigned MIDDLE_MAX = 40;
+
+  int unsigned tag = 0;
+  int unsigned carry_beat_hits = 0;
+
+  // carry write and ingest beat into the same window buffer, as the ingest checker covers it; the
+  // checker's inputs are read in the active region of the edge, so they hold their values before it
+  always @(posedge tb_top.clk) begin
+    if (tb_top.rst_n && tb_top.u_dut.u_ingest.u_ingest_sva.core_ingest_carry_i.valid
+        && tb_top.u_dut.u_ingest.u_ingest_sva.take_beat
+        && (tb_top.u_dut.u_ingest.u_ingest_sva.core_ingest_carry_i.window
+            == tb_top.u_dut.u_ingest.u_ingest_sva.take_window))
+      carry_beat_hits++;
+  end
+
+  function automatic tb_attempt next_attempt(input tb_sliding_code code, input attempt_kind_e kind,
+                                             input int unsigned middle_windows);
+    tb_attempt attempt;
+    attempt = tb_slide::new_attempt(code, tag, kind, middle_windows, 16'(rand32()));
+    tag = (tag + 1) & 8'hFF;
+    return attempt;
+  endfunction
+
+  // wait until a beat presented now is accepted at least distance cycles after the edge at since
+  task automatic wait_distance(input longint unsigned since, input int unsigned distance);
+    while (tb_clock::cycle + 1 < since + distance) @(tb_clock::tick);
+  endtask
+
+  // Window-ending beats keep the arrival rule (T(b) apart), so no window waits for the carry of the
+  // one before. The first new beat of each later window is accepted offset cycles after the beat
+  // that ended the window before, with the offset taken from the front of offsets and moved to
+  // its back, and the other new beats follow without gaps.
+  task automatic send_offsets(input tb_attempt attempt, input int unsigned spacing, inout int unsigned offsets[$],
+                              inout longint unsigned last_end);
+    bit first_new;
+    bit ok;
+    int unsigned offset;
+    first_new = 1'b0;
+    for (int k = 0; k < int'(attempt.beats); k++) begin
+      if (attempt.ends_window(k)) begin
+        if (last_end != 0) wait_distance(last_end, spacing);
+      end else if (first_new) begin
+        offset = offsets.pop_front();
+        offsets.push_back(offset);
+        wait_distance(last_end, offset);
+      end
+      tb_stream::present(attempt.data[k], attempt.user[k], attempt.last[k]);
+      tb_stream::wait_accept(0, ok);
+      first_new = 1'b0;
+      if (attempt.ends_window(k)) begin
+        last_end = tb_clock::cycle;
+        first_new = 1'b1;
+      end
+    end
+  endtask
+
+  // BPR 1, W 3, C 2: the carry of a middle window writes block-row 0 of the next window's buffer
+  // while ingest fills its block-rows 1 and 2, of which only row 1 can be taken before the carry
+  // ends, so its beat is swept over every offset below T(b) for each kind of middle window
+  task automatic test_carry_beat();
+    tb_sliding_code code;
+    tb_attempt attempt;
+    attempt_kind_e kinds[3] = '{ATTEMPT_ZERO, ATTEMPT_RANDOM, ATTEMPT_RANDOM};
+    int unsigned caps[3] = '{8, 8, 1};
+    int unsigned offsets[$];
+    int unsigned spacing;
+    int unsigned windows;
+    int unsigned attempts;
+    int unsigned middle;
+    int unsigned swept;
+    int unsigned hits_before;
+    int unsigned kind_hits[3];
+    longint unsigned last_end;
+
+    windows = 0;
+    attempts = 0;
+    last_end = 0;
+    foreach (kinds[pass]) begin
+      code = sliding_small_code(2, caps[pass]);
+      spacing = code.window_cycles();
+      if (pass == 0) begin
+        tb_top.u_sequencer.mode = READY_ALWAYS;
+        tb_stream::gap_max = 0;
+        tb_top.u_scoreboard.clear_received();
+        tb_slide::configure(code);
+        tb_lib::write_reg(REG_IRQ_STATUS, IRQ_ALL);
+        tb_lib::write_reg(REG_CMD, CMD_CLEAR);
+      end else begin
+        tb_lib::drain(5000);
+        tb_slide::load(code);
+        tb_lib::commit(1'b0);
+        last_end = 0;
+      end
+      offsets.delete();
+      for (int offset = 1; offset + 1 < int'(spacing); offset++) offsets.push_back(offset);
+      hits_before = carry_beat_hits;
+      swept = 0;
+      while (swept < offsets.size()) begin
+        middle = rand_range(MIDDLE_MAX / 2, MIDDLE_MAX);
+        attempt = next_attempt(code, kinds[pass], middle);
+        tb_info($sformatf("sliding carry beat, C %0d, cap %0d, T(b) %0d, %0d windows of kind %s", code.commit_rounds,
+                          code.iter_cap, spacing, attempt.windows, kinds[pass].name()));
+        tb_slide::expect_attempt(attempt);
+        send_offsets(attempt, spacing, offsets, last_end);
+        windows += attempt.windows;
+        attempts++;
+        swept += middle;
+      end
+      kind_hits[pass] = carry_beat_hits - hits_before;
+      tb_info($sformatf("sliding carry beat, %s middle windows at cap %0d: %0d carry writes beside a beat",
+                        kinds[pass].name(), code.iter_cap, kind_hits[pass]));
+    end
+
+    tb_lib::drain(5000);
+    tb_lib::cycles(8);
+    tb_slide::check_window_counters("sliding carry beat", windows, 0);
+    tb_slide::check_counter("sliding carry beat", COUNT_DECISIONS, attempts);
+    tb_slide::check_counter("sliding carry beat", COUNT_FRAME_ERRORS, 0);
+    tb_slide::check_counter("sliding carry beat", COUNT_TIMEOUTS, 0);
+    tb_lib::check_reg(REG_IRQ_STATUS, 32'h0, IRQ_OVERRUN | IRQ_FRAME_ERROR);
+    if (tb_top.u_scoreboard.received.size() != attempts)
+      tb_error($sformatf("sliding carry beat: %0d decisions, expected %0d", tb_top.u_scoreboard.received.size(),
+                         attempts));
+    if (carry_beat_hits == 0) tb_error("sliding carry beat: no carry write in a cycle with a beat into its buffer");
+    tb_info($sformatf("sliding carry beat: %0d attempts, %0d windows, %0d carry writes beside a beat", attempts,
+                      windows, carry_beat_hits));
+  endtask
+
+  task automatic run(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "sliding_carry_beat": test_carry_beat();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+endmodule
