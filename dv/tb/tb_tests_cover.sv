@@ -67,14 +67,33 @@ module tb_tests_cover
     end
   endtask
 
+  // One zero-syndrome middle window, then a final window with detector rows 1 and 2 both equal to a
+  // nonzero word. Block-rows 0 and 1 of the small code are equal and row 0 of the final window is
+  // the middle window's carry, which is zero, so the final window can never converge. If the carry
+  // and the row-1 beat met on one row, rows 0 and 1 would agree and the window could converge.
+  function automatic tb_attempt split_attempt(input tb_sliding_code code);
+    tb_attempt attempt;
+    logic [63:0] active;
+    logic [63:0] detector;
+    attempt = next_attempt(code, ATTEMPT_ZERO, 1);
+    active = lane_mask(code.z);
+    detector = '0;
+    while (detector == '0) detector = rand64() & active;
+    for (int k = attempt.window_end(0) + 1; k < int'(attempt.beats); k++)
+      attempt.data[k] = detector | (rand64() & ~active);
+    attempt.expected = make_beat(attempt.tag, 1'b0, 1'b0, STATUS_DECODED, code.iter_cap, 0, 0, 0);
+    attempt.expected_mask = decision_mask(1'b1);
+    return attempt;
+  endfunction
+
   // BPR 1, W 3, C 2: the carry of a middle window writes block-row 0 of the next window's buffer
   // while ingest fills its block-rows 1 and 2, of which only row 1 can be taken before the carry
   // ends, so its beat is swept over every offset below T(b) for each kind of middle window
   task automatic test_carry_beat();
     tb_sliding_code code;
     tb_attempt attempt;
-    attempt_kind_e kinds[3] = '{ATTEMPT_ZERO, ATTEMPT_RANDOM, ATTEMPT_RANDOM};
-    int unsigned caps[3] = '{8, 8, 1};
+    string kinds[4] = '{"zero-syndrome", "random", "random", "split"};
+    int unsigned caps[4] = '{8, 8, 1, 8};
     int unsigned offsets[$];
     int unsigned spacing;
     int unsigned windows;
@@ -82,7 +101,7 @@ module tb_tests_cover
     int unsigned middle;
     int unsigned swept;
     int unsigned hits_before;
-    int unsigned kind_hits[3];
+    int unsigned kind_hits[4];
     longint unsigned last_end;
 
     windows = 0;
@@ -109,10 +128,15 @@ module tb_tests_cover
       hits_before = carry_beat_hits;
       swept = 0;
       while (swept < offsets.size()) begin
-        middle = rand_range(MIDDLE_MAX / 2, MIDDLE_MAX);
-        attempt = next_attempt(code, kinds[pass], middle);
-        tb_info($sformatf("sliding carry beat, C %0d, cap %0d, T(b) %0d, %0d windows of kind %s", code.commit_rounds,
-                          code.iter_cap, spacing, attempt.windows, kinds[pass].name()));
+        case (pass)
+          0: attempt = next_attempt(code, ATTEMPT_ZERO, rand_range(MIDDLE_MAX / 2, MIDDLE_MAX));
+          1, 2: attempt = next_attempt(code, ATTEMPT_RANDOM, rand_range(MIDDLE_MAX / 2, MIDDLE_MAX));
+          default: attempt = split_attempt(code);
+        endcase
+        middle = attempt.windows - 1;
+        if (pass != 3)
+          tb_info($sformatf("sliding carry beat, C %0d, cap %0d, T(b) %0d, %0d windows, %s", code.commit_rounds,
+                            code.iter_cap, spacing, attempt.windows, kinds[pass]));
         tb_slide::expect_attempt(attempt);
         send_offsets(attempt, spacing, offsets, last_end);
         windows += attempt.windows;
@@ -121,7 +145,7 @@ module tb_tests_cover
       end
       kind_hits[pass] = carry_beat_hits - hits_before;
       tb_info($sformatf("sliding carry beat, %s middle windows at cap %0d: %0d carry writes beside a beat",
-                        kinds[pass].name(), code.iter_cap, kind_hits[pass]));
+                        kinds[pass], code.iter_cap, kind_hits[pass]));
     end
 
     tb_lib::drain(5000);
@@ -135,6 +159,7 @@ module tb_tests_cover
       tb_error($sformatf("sliding carry beat: %0d decisions, expected %0d", tb_top.u_scoreboard.received.size(),
                          attempts));
     if (carry_beat_hits == 0) tb_error("sliding carry beat: no carry write in a cycle with a beat into its buffer");
+    if (kind_hits[3] == 0) tb_error("sliding carry beat: no carry write beside the row-1 beat of a split final window");
     tb_info($sformatf("sliding carry beat: %0d attempts, %0d windows, %0d carry writes beside a beat", attempts,
                       windows, carry_beat_hits));
   endtask
