@@ -308,11 +308,13 @@ own.
      - an access and a beat in the first cycle after a reset that cut an attempt of a sliding bank, and deadline
        expiry of a final window and of a buffer that a middle window has just handed back
    * - ``sliding_carry_beat``
-     - BPR 1, W 3, C 2, attempts of 20 to 40 middle windows with window-ending beats T(b) apart, the first new beat
-       of each later window accepted 1 to T(b) - 2 cycles after the ending beat before it, over zero-syndrome
-       middle windows and random ones at caps 8 and 1: the decisions, STAT_WINDOWS, no overrun, and at least one
-       carry write in a cycle in which ingest takes a beat into the same window buffer (the ingest checker's
-       cover, counted by the test)
+     - BPR 1, W 3, C 2, window-ending beats T(b) apart, the first new beat of each later window accepted 1 to
+       T(b) - 2 cycles after the ending beat before it. Attempts of 20 to 40 middle windows (zero-syndrome, and
+       random at caps 8 and 1), then attempts of one zero-syndrome middle window and a final window whose
+       detector row 1 differs from its zero carry row 0 on two equal block-rows, so that it must reach the cap
+       unconverged. Checked are the decisions, STAT_WINDOWS, no overrun, and a carry write in a cycle in which
+       ingest takes a beat into the same window buffer (the ingest checker's cover, counted by the test), in the
+       last group at least once
    * - ``osd_latency``
      - full size, cap 32, K 32, L 4, jobs every 512 cycles that all go through OSD, half of them solved: every
        decision within 448 cycles and within J(b) + O(b) of its last beat, the OSD counters and histograms, then
