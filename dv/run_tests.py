@@ -75,6 +75,8 @@ TESTS = [
     ("osd_backpressure", "small"),
     ("osd_first_cycle", "small"),
     ("sliding_carry_beat", "small"),
+    ("osd_flush_full", "full"),
+    ("osd_reset_full", "full"),
 ]
 
 # unit testbenches: name, file list, top

@@ -168,6 +168,9 @@ module tb_tests_cover
     found = 1'b1;
     case (name)
       "sliding_carry_beat": test_carry_beat();
+      // the reduced-build OSD abort tests, registered once more for the full-size build
+      "osd_flush_full": tb_top.u_osd.run("osd_flush", found);
+      "osd_reset_full": tb_top.u_osd.run("osd_reset", found);
       default: found = 1'b0;
     endcase
   endtask
