@@ -335,6 +335,9 @@ own.
    * - ``osd_flush``, ``osd_reset``
      - a flush with and without a job open while a frame is in OSD (no effect on the frame), and resets inside
        OSD and at random points of traffic, followed by an access to an OSD register in the first cycle after reset
+   * - ``osd_flush_full``, ``osd_reset_full``
+     - ``osd_flush`` and ``osd_reset`` with the same codes on the full-size build, so that ``make coverage`` scores
+       the abort paths of OSD on that build as well
    * - ``osd_code_switch``, ``osd_enable_change``
      - commits that change the OSD enable, K, the accept enable and both limits while a frame is in OSD (the frame
        keeps its bank), the enable changed between jobs, CFG_OSD written and CTRL.enable cleared during OSD,
