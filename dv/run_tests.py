@@ -77,6 +77,7 @@ TESTS = [
     ("sliding_carry_beat", "small"),
     ("osd_flush_full", "full"),
     ("osd_reset_full", "full"),
+    ("osd_expiry_full", "full"),
 ]
 
 # unit testbenches: name, file list, top

@@ -164,6 +164,99 @@ module tb_tests_cover
                       windows, carry_beat_hits));
   endtask
 
+  // Full-size cut of osd_expiry, which takes about 500 s at full size in Verilator with coverage.
+  // The first deadline with a normal result is found by bisection, and one deadline below it is
+  // tried in the middle of each stage of the OSD schedule, about 40% of the cycles of the sweep.
+  task automatic expiry_stages(input tb_code code, input bit solvable_first);
+    tb_job first;
+    tb_job second;
+    int unsigned reference;
+    int unsigned latency;
+    int unsigned runs;
+    int unsigned bottom;
+    int unsigned low;
+    int unsigned high;
+    int unsigned middle;
+    int unsigned deadline;
+    int offset;
+    int offsets[string];
+    int first_offsets[string];
+    int last_offsets[string];
+    bit timed_out;
+    string stage;
+    string label;
+
+    label = $sformatf("osd expiry stages, K %0d", code.osd_k);
+    tb_top.u_osd.start(code);
+    first = solvable_first ? tb_top.u_osd.solved_job(code, 2) : tb_top.u_osd.failed_job(code);
+    tb_top.u_osd.single_run(first, reference, timed_out);
+    runs = 1;
+    if (timed_out) tb_error({label, ": timeout at the largest deadline"});
+    low = (reference > code.osd_cycles() + 24) ? reference - code.osd_cycles() - 24 : 0;
+    high = reference;
+    bottom = low;
+
+    // bisection, the deadline at low timing out and the one at high not
+    for (int unsigned probe = 0; probe < 2 || high - low > 1; probe++) begin
+      middle = (probe == 0) ? low : (low + high) / 2;
+      first = solvable_first ? tb_top.u_osd.solved_job(code, 2 + middle % 3) : tb_top.u_osd.failed_job(code);
+      second = tb_top.u_osd.solved_job(code, middle % 2);
+      tb_top.u_osd.expiry_pair(first, second, middle, timed_out, latency);
+      runs += timed_out ? 1 : 2;
+      if (error_count != 0) return;
+      if (probe == 0) begin
+        if (!timed_out) begin
+          tb_error($sformatf("%s: no timeout at deadline %0d, %0d cycles below the latency", label, low,
+                             reference - low));
+          return;
+        end
+      end else if (timed_out) begin
+        low = middle;
+      end else begin
+        if (latency != reference)
+          tb_error($sformatf("%s: normal result after %0d cycles at deadline %0d, %0d at the largest", label,
+                             latency, middle, reference));
+        high = middle;
+      end
+    end
+
+    // the middle deadline of each stage, offset 0 being the cycle OSD starts
+    for (offset = int'(bottom) - int'(high) + int'(code.osd_cycles()); offset < int'(code.osd_cycles()); offset++) begin
+      stage = tb_top.u_osd.stage_name(code, offset);
+      if (!first_offsets.exists(stage)) first_offsets[stage] = offset;
+      last_offsets[stage] = offset;
+    end
+    foreach (first_offsets[name]) offsets[name] = (first_offsets[name] + last_offsets[name]) / 2;
+    foreach (offsets[name]) begin
+      deadline = high - code.osd_cycles() + offsets[name];
+      first = solvable_first ? tb_top.u_osd.solved_job(code, 2 + deadline % 3) : tb_top.u_osd.failed_job(code);
+      second = tb_top.u_osd.solved_job(code, deadline % 2);
+      tb_top.u_osd.expiry_pair(first, second, deadline, timed_out, latency);
+      runs += timed_out ? 1 : 2;
+      if (!timed_out)
+        tb_error($sformatf("%s: normal result at deadline %0d in the %s, below the first normal deadline %0d", label,
+                           deadline, name, high));
+      else if (latency > reference - high + deadline + 8)
+        tb_error($sformatf("%s: timeout in the %s (OSD cycle %0d) decided %0d cycles after the last beat, limit %0d",
+                           label, name, offsets[name], latency, reference - high + deadline + 8));
+      tb_info($sformatf("%s: deadline %0d, OSD cycle %0d, %s", label, deadline, offsets[name], name));
+      if (error_count != 0) return;
+    end
+    tb_info($sformatf("%s: latency %0d, first normal result at deadline %0d, O(b) %0d", label, reference, high,
+                      code.osd_cycles()));
+    tb_top.u_osd.check_counters(label, runs, code.check_mask);
+  endtask
+
+  task automatic test_expiry_stages();
+    tb_code code;
+    code = tb_top.u_osd.small_osd_code(6);
+    expiry_stages(code, 1'b1);
+    if (error_count != 0) return;
+    code = tb_top.u_osd.small_osd_code(1);
+    code.osd_order = 0;
+    expiry_stages(code, 1'b0);
+  endtask
+
   task automatic run(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -171,6 +264,7 @@ module tb_tests_cover
       // the reduced-build OSD abort tests, registered once more for the full-size build
       "osd_flush_full": tb_top.u_osd.run("osd_flush", found);
       "osd_reset_full": tb_top.u_osd.run("osd_reset", found);
+      "osd_expiry_full": test_expiry_stages();
       default: found = 1'b0;
     endcase
   endtask
