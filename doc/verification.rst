@@ -335,9 +335,12 @@ own.
    * - ``osd_flush``, ``osd_reset``
      - a flush with and without a job open while a frame is in OSD (no effect on the frame), and resets inside
        OSD and at random points of traffic, followed by an access to an OSD register in the first cycle after reset
-   * - ``osd_flush_full``, ``osd_reset_full``
+   * - ``osd_flush_full``, ``osd_reset_full``, ``osd_expiry_full``
      - ``osd_flush`` and ``osd_reset`` with the same codes on the full-size build, so that ``make coverage`` scores
-       the abort paths of OSD on that build as well
+       the abort paths of OSD and the expiry arms of the decoder on that build as well. ``osd_expiry_full`` has the
+       codes of ``osd_expiry`` but not its sweep of every deadline, which is too long for the full-size model. It
+       finds the first deadline with a normal result by bisection and then lets one deadline expire in the middle
+       of each stage of the OSD schedule and once before OSD starts, with the same checks
    * - ``osd_code_switch``, ``osd_enable_change``
      - commits that change the OSD enable, K, the accept enable and both limits while a frame is in OSD (the frame
        keeps its bank), the enable changed between jobs, CFG_OSD written and CTRL.enable cleared during OSD,
