@@ -425,6 +425,14 @@ own.
    * - ``sliding_first_cycle``, ``sliding_expiry``
      - an access and a beat in the first cycle after a reset that cut an attempt of a sliding bank, and deadline
        expiry of a final window and of a buffer that a middle window has just handed back
+   * - ``sliding_carry_beat``
+     - BPR 1, W 3, C 2, window-ending beats T(b) apart, the first new beat of each later window accepted 1 to
+       T(b) - 2 cycles after the ending beat before it. Attempts of 20 to 40 middle windows (zero-syndrome, and
+       random at caps 8 and 1), then attempts of one zero-syndrome middle window and a final window whose
+       detector row 1 differs from its zero carry row 0 on two equal block-rows, so that it must reach the cap
+       unconverged. Checked are the decisions, STAT_WINDOWS, no overrun, and a carry write in a cycle in which
+       ingest takes a beat into the same window buffer (the ingest checker's cover, counted by the test), in the
+       last group at least once
    * - ``osd_latency``
      - full size, cap 32, K 32, L 4, jobs every 512 cycles that all go through OSD, half of them solved: every
        decision within 448 cycles and within J(b) + O(b) of its last beat, the OSD counters and histograms, then
@@ -445,6 +453,12 @@ own.
    * - ``osd_flush``, ``osd_reset``
      - a flush with and without a job open while a frame is in OSD (no effect on the frame), and resets inside
        OSD and at random points of traffic, followed by an access to an OSD register in the first cycle after reset
+   * - ``osd_flush_full``, ``osd_reset_full``, ``osd_expiry_full``
+     - ``osd_flush`` and ``osd_reset`` with the same codes on the full-size build, so that ``make coverage`` scores
+       the abort paths of OSD and the expiry arms of the decoder on that build as well. ``osd_expiry_full`` has the
+       codes of ``osd_expiry`` but not its sweep of every deadline, which is too long for the full-size model. It
+       finds the first deadline with a normal result by bisection and then lets one deadline expire in the middle
+       of each stage of the OSD schedule and once before OSD starts, with the same checks
    * - ``osd_code_switch``, ``osd_enable_change``
      - commits that change the OSD enable, K, the accept enable and both limits while a frame is in OSD (the frame
        keeps its bank), the enable changed between jobs, CFG_OSD written and CTRL.enable cleared during OSD,

@@ -75,6 +75,10 @@ TESTS = [
     ("osd_enable_change", "small"),
     ("osd_backpressure", "small"),
     ("osd_first_cycle", "small"),
+    ("sliding_carry_beat", "small"),
+    ("osd_flush_full", "full"),
+    ("osd_reset_full", "full"),
+    ("osd_expiry_full", "full"),
 ]
 
 # unit testbenches: name, file list, top
