@@ -4,7 +4,7 @@ Imandra-BPD architecture
 Imandra-BPD decodes a syndrome window with layered normalized min-sum belief propagation on a quasi-cyclic code and
 turns the result into an accept or reject decision for one distillation factory. This manual describes the units,
 the decoder pipeline, the number formats and the rules that the bit-exact reference model reproduces. The ports,
-registers and stream formats are specified in the interface specification (doc/interface.rst).
+registers and stream formats are specified in the interface specification.
 
 Block diagram
 -------------

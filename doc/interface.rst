@@ -6,7 +6,7 @@ normalized min-sum belief propagation on the quasi-cyclic code held in its activ
 decision beat per job on an AXI4-Stream master. Software configures the block over APB4. The block has one clock
 (``clk_i``, 64 MHz in the reference flow) and one asynchronous active-low reset (``rst_ni``). Everything a user of the
 block can observe at its ports and registers is specified here. The microarchitecture is described in
-the architecture manual (doc/architecture.rst).
+the architecture manual.
 
 Parameters
 ----------
