@@ -166,8 +166,8 @@ it. Test names are those of the top-level testbench (``make test``) unless state
      - medium
      - None in the design. The register file counts the commit pulse as busy from the setup phase of the next
        access and refuses the write there without a wait state. The Registers section now states this.
-     - register file assertion on refused writes; no top-level test places the write back to back (listed in
-       dv/known_issues.txt)
+     - register file assertion on refused writes, ``apb_errors`` (a configuration write, a table write and a second
+       commit right behind a commit)
    * - W1
      - BPR 1, W = C = 2, one measurement error on lane i in round 1. Window 0 commits it, the carry is empty because no
        block-row is retained, and window 1 sees the round-2 detector with no column that can absorb it, so a clean
