@@ -1016,8 +1016,8 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6, K_MAX 6). The same
-properties are written as concurrent SVA in dv/sva/imb_formal_mirror_sva.sv and run in every top-level test.
-dv/formal/README.rst lists the assumptions of each harness.
+properties are written as concurrent SVA in dv/sva/imb_formal_mirror_sva.sv and run in every top-level test. The
+assumptions of each harness are listed in Formal proofs (Environment).
 
 .. list-table::
    :header-rows: 1
@@ -1053,11 +1053,22 @@ dv/formal/README.rst lists the assumptions of each harness.
    * - ``latency_osd``
      - as ``latency`` with OSD enabled, within J(b) + O(b) for a job or final window and T(b) + O(b) - 2 for a middle
        window, with the post-processor replaced by a model that answers O(b) cycles after each start
-     - bounded at depth 90 (the first window after reset) on the fixed sliding test code with OSD at Z 2, 3 and 4;
-       the full proofs run in ``make formal-extra`` and had not finished after 75 minutes
+     - full proof (abc pdr after the constant sweep) at Z 2 and bounded at depth 90 (the first window after reset) at
+       Z 2, 3 and 4, on the fixed sliding test code with OSD. The full proofs at Z 2, 3 and 4 run in ``make
+       formal-extra``.
    * - ``core_order_osd``
-     - the order property of ``core_order`` with OSD frames, post-processor as in ``latency_osd``
-     - full proof (abc pdr), any valid bank with or without OSD and the sliding mode
+     - the order property of ``core_order`` with OSD frames, and a release within J(b) + O(b) or the window time plus
+       O(b), post-processor as in ``latency_osd``
+     - full proof (abc pdr), any valid bank with or without OSD and the sliding mode, the progress task on the fixed
+       test code at Z 3
+   * - ``core_idle_osd``
+     - the idle rules of ``core_idle`` with OSD frames, no OSD pass in flight in an idle core, and the conditions on
+       starts and aborts that the ``osd`` proofs assume of the core
+     - full proof (abc pdr) in two tasks, any valid bank with or without OSD and the sliding mode
+   * - ``converged_osd``
+     - the property of ``converged`` with OSD enabled in both banks
+     - bounded at depth 50 at Z 2, 3 and 4 on the fixed test code. The full proofs run in ``make formal-extra``,
+       where the one at Z 3 passed.
    * - ``osd``
      - ``imb_osd`` presents a result exactly O(b) cycles after every start that is not aborted and no other result,
        and the winner of a solved result reproduces the residual (H_S x* = r over the candidates it selected)
@@ -1070,8 +1081,8 @@ dv/formal/README.rst lists the assumptions of each harness.
      - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode
 
 Every proof passed in the final run of ``.ci/run`` before OSD (2,623 s of wall time), and the full convergence
-proof at Z 3 sets its length. On the design with OSD the tasks listed in dv/formal/README.rst passed when run from
-the command line, and the full convergence proof at Z 3 took 1,429 s.
+proof at Z 3 sets its length. On the design with OSD the tasks listed in Formal proofs (Results) passed when run
+from the command line, and the full convergence proof at Z 3 took 1,429 s.
 
 Coverage
 --------
