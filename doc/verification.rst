@@ -1118,15 +1118,16 @@ sum includes O(b) at the largest field values (1,176 cycles a term). The two new
 the lane adder trees in the OSD selection and threshold units, which is never taken because Z_MAX is a power of two
 in both builds.
 
-The full-size build alone misses the abort paths of the OSD sequencer and selection and the expiry and drain arms of
-the decoder core, because the expiry, flush and reset tests of OSD run on the reduced build. It also misses the
-odd-width fold of the rank unit's adder tree and the range test of the sweep's last group, which K_MAX 6 of the
-reduced build takes and K_MAX 32 does not.
+In that run the full-size build alone missed the abort paths of the OSD sequencer and selection and the expiry and
+drain arms of the decoder core, because the expiry, flush and reset tests of OSD ran on the reduced build only.
+``osd_flush_full``, ``osd_reset_full`` and ``osd_expiry_full`` were added after the run to take these paths on the
+full-size build. It also missed the odd-width fold of the rank unit's adder tree and the range test of the sweep's
+last group, which K_MAX 6 of the reduced build takes and K_MAX 32 does not.
 
-Of the 86 cover properties of the checkers 85 were hit, every OSD cover point of the plan among them. The cover of
-a carry written in the cycle in which ingest takes a beat into the same window buffer (imb_ingest_sva) was not hit.
-The cover properties of the post-processor are listed below with their
-hits in the merged data.
+Of the 86 cover properties of the checkers 85 were hit, every OSD cover point of the plan among them. The cover of a
+carry written in the cycle in which ingest takes a beat into the same window buffer (imb_ingest_sva) was not hit.
+``sliding_carry_beat`` was added after the run to reach it and counts its hits. The cover properties of the
+post-processor are listed below with their hits in the merged data.
 
 .. list-table:: OSD cover properties
    :header-rows: 1
