@@ -50,7 +50,8 @@ frame that reaches the iteration cap unconverged can be solved by an ordered-sta
 - Statistics counters, window, overrun and OSD counters, a 16-bin confidence histogram and two 16-bin OSD histograms
   (confidence and cost) with atomic snapshot, interrupts, and a C register header (sw/imb_regs.h).
 
-The interface is specified in doc/interface.rst and the microarchitecture in doc/architecture.rst.
+The interface is specified in the interface specification and the microarchitecture in the architecture manual,
+both in doc/.
 
 ## Release 1.0
 
@@ -70,7 +71,7 @@ The ordered-statistics post-processor is added as specified in the interface spe
 post-processor), with its model, tests, proofs and planted faults. With its enable clear (the reset value) the block
 behaves as before, except that the ID register reads 0x494D4203, COMMIT_ERROR has rule 9, the decision beat's bit 57
 is the OSD bit (0 without OSD), and the OSD registers answer where PSLVERR answered before. K_MAX is 32 at full size,
-not the 48 of the plan, because at 48 the unit came to a third of the block's cells (see doc/design_review.rst, P5).
+not the 48 of the plan, because at 48 the unit came to a third of the block's cells (Design review, P5).
 
 The sliding-window mode is added as specified in the interface specification (Sliding-window mode), with its model,
 tests, proofs and planted faults. With the sliding enable clear the block behaves as release 1.0, except for the
@@ -115,12 +116,12 @@ changes below, which the specification states:
 | Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
 | Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset | `make pnr` (step `make pnr-gates`) |
 
-The comparison figures are given in doc/verification.rst. The `make synth` timing figures are the synthesis estimate
-of the layout, taken from the timing report that `make synth` writes into its build folder. `make synth
-SYNTH_TOP=imb_osd` synthesizes the post-processor alone with the unit constraints of syn/imb_unit.sdc. The longer
-proofs that stay outside CI run with `make formal-extra`: the full convergence proofs (at Z 2 and 4, and with the
-post-processor at Z 2, 3 and 4), the full latency proofs with the post-processor at Z 2, 3 and 4, and its progress
-proof together with the order rules (known issues `formal-converged-z` and `formal-osd`).
+The comparison figures are given in the verification plan (Number-format comparison). The `make synth` timing figures
+are the synthesis estimate of the layout, taken from the timing report that `make synth` writes into its build
+folder. `make synth SYNTH_TOP=imb_osd` synthesizes the post-processor alone with the unit constraints of
+syn/imb_unit.sdc. The longer proofs that stay outside CI run with `make formal-extra`: the full convergence proofs
+(at Z 2 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the post-processor at Z 2,
+3 and 4, and its progress proof together with the order rules (known issues `formal-converged-z` and `formal-osd`).
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
 instead of 32), not of the full build. The full build, at about 1.38 million cells, is only synthesized and timed
@@ -128,8 +129,8 @@ instead of 32), not of the full build. The full build, at about 1.38 million cel
 10 to 35 minutes with the post-processor on a shared 8-core machine. The layout build keeps every unit and the whole
 structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 387,000 cells, and its LLR and support
 tables map to six SRAM macros through the RAM wrapper's own mapping. Its timing is a sign-off of that structure at 64
-MHz, not of the full-size wire lengths. The steps of `make pnr` are described in doc/verification.rst, and the tools
-that run them, with their versions, in tools/README.rst.
+MHz, not of the full-size wire lengths. The steps of `make pnr` are described in the verification plan (Sign-off),
+and the tools that run them, with their versions, in tools/.
 
 ## Repository
 
@@ -154,19 +155,21 @@ make formal
 make mutants
 ```
 
-The test command is `make test`. `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the reduced build, `make elab` runs the
-synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
-self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
-small-build tests in Verilator, `make coverage` builds the reduced and the full-size design in Verilator, runs the
-tests, the full-size replays and the random-geometry regression (8 seeds of 250 decided jobs) with line and branch
-coverage and fails below 90% of the merged figure, `make formal` runs the SymbiYosys proofs of the reduced build (dv/formal/README.rst lists them and their
-depths), and `make mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined in tools/tools.mk.
+The test command is `make test`. `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the
+reduced build. `make elab` runs the synthesis tool's structural check (no latch, loop, undriven or multiply driven
+net). `make test` runs the model's self-checks, writes the model vectors and runs every top-level and unit test in
+the event-driven simulator and the reduced-build tests in Verilator. `make coverage` builds the reduced and the
+full-size design in Verilator, runs the tests, the full-size replays and the random-geometry regression (8 seeds of
+250 decided jobs) with line and branch coverage, and fails when the merged figure is below 90%. `make formal` runs
+the SymbiYosys proofs of the reduced build, which Formal proofs (in dv/formal) lists with their depths. `make
+mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined
+in tools/tools.mk.
 
-`make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock OpenROAD-
-flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the routed
-netlist equal to the RTL and replays four tests on the synthesized and the routed netlist. It took 10 to 60 minutes in its runs
-on a shared 8-core machine, of which the layout takes about half. The commands of every tool that it calls are in
-tools/ (tools/tools.mk, tools/README.rst).
+`make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock
+OpenROAD-flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the
+routed netlist equal to the RTL and replays four tests on the synthesized and the routed netlist. It took 10 to 60
+minutes in its runs on a shared 8-core machine, of which the layout takes about half. The commands of every tool that
+it calls are in tools/.
 
 A longer random regression runs outside CI with `make random RANDOM_SEEDS="9 10 11" RANDOM_JOBS=1000`, in the
 same build folder as `make coverage`.
