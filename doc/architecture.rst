@@ -490,10 +490,10 @@ an ideal clock, without a change of any cycle count. The same report times the n
 loads by fan-out alone, where the threshold search of the selection (``u_osd.u_select.u_threshold.crossing_s3_q`` to
 ``u_osd.u_select.ties_left_q``) misses the clock by 4.13 ns, so the estimate rests on the layout repair that
 synthesis assumes. Synthesis aims at the full period and spends spare time on area, so the layout estimate of the
-latest path stays near zero whatever the RTL gives. The layout build is routed with positive
-slack at both corners (``make pnr``, README). Separate synthesis runs of the units put the posterior unit with the
-shifter network at about 616,000 cells and the check-node array at about 311,000, so the instance is far larger than
-the planning figure of 400,000 cells.
+latest path stays near zero whatever the RTL gives. The layout build is routed with positive slack at both corners
+(``make pnr``). Separate synthesis runs of the units put the posterior unit with the shifter network at about 616,000
+cells and the check-node array at about 311,000, so the instance is far larger than the planning figure of 400,000
+cells.
 
 Latency budget
 --------------
