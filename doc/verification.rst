@@ -406,6 +406,15 @@ own.
        the enable cleared and a commit in mid-attempt (``errors``), every refused sliding setting with its exact
        COMMIT_ERROR bits and the field widths (``commit``), round indices wrapping from 7 to 1 (``wrap``), and the
        full-size attempts of the timing tests (``timing``)
+   * - ``replay_osd_*``
+     - model vectors of the post-processor: solved, failed and converged frames of bb144 and hgp16 at K 32 and L 4
+       (``solved``), residuals outside the span of the candidates (``fail``), dependent candidates won by a flipped
+       solution (``dependent``), a key at list position K - 1 shared by columns past the list (``ties``), K 1, K_MAX
+       and K above the active columns (``k``), L 0 and 4 (``order``), the OSD accept enable, the OSD threshold and
+       the cost limit at and past a frame's confidence and cost, and the check mask (``accept``), middle and final
+       windows of sliding attempts (``sliding``), the OSD counters and histograms with clear and snapshot
+       (``hist``), the enable clear with the other fields set (``disabled``), reset values, masks and commit rule 9
+       of the OSD registers (``regs``), and the frames of the gate-level replay at K 16 (``layout``)
    * - ``sliding_latency``
      - full size, BPR 1, W 8, C 6, cap 32, one beat every 64 cycles, non-converging attempts of one to six windows:
        every decision within 448 cycles and within J(b) of the attempt's last beat, and the iteration length from
@@ -1044,8 +1053,8 @@ assumptions of each harness are listed in Formal proofs (Environment).
      - full proof (abc pdr)
    * - ``converged``
      - a decoded token with converged set is presented only when the hard decision reproduces the syndrome
-     - full proof (abc pdr) on a fixed test code at Z 3, bounded at depth 50 (one whole job) at Z 2 and 4; the full
-       proofs at Z 2 and 4 run in ``make formal-extra``, outside CI
+     - full proof (abc pdr) on a fixed test code at Z 3, bounded at depth 50 (one whole job) at Z 2 and 4. The full
+       proofs at Z 2 and 4 run in ``make formal-extra``, outside CI.
    * - ``latency``
      - with no output backpressure the token of a job or final window follows within J(b), and a middle window is
        released within T(b) - 2 cycles, of the later of its hand-off and the previous release
