@@ -452,7 +452,7 @@ next window's new rounds are then taken without waiting. A middle window starts 
 ended by a timeout. For the admission rule a middle window in the decoder counts as a job of its bank.
 
 Arrival rule and window time
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The window time of bank b is
 
@@ -563,7 +563,7 @@ Definition
 The inputs are the frame's final posteriors, its hard decision and its residual syndrome.
 
 - Active columns are the lanes i < Z of the block-columns c < NB. Column c, lane i has the column index n = c Z + i.
-- The key of column n is the magnitude |P_n| of its final posterior (0 to 127), and its hard decision e_n is the sign
+- The key of column n is the magnitude ``|P_n|`` of its final posterior (0 to 127), and its hard decision e_n is the sign
   bit of P_n.
 - The residual r has one bit per active check (block-row b < MB, lane i < Z): the detector bit of the check XOR the
   hard decisions e of the columns it connects to, over every valid slot of block-row b. It is the syndrome that the
