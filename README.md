@@ -136,7 +136,7 @@ and the tools that run them, with their versions, in tools/.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | SystemVerilog RTL, file lists (`imb.f` full build, `imb_layout.f` layout build, `imb_small.f` reduced build for proofs), lint waivers |
+| rtl/ | SystemVerilog RTL, file lists (`imb.f` full build, `imb_layout.f` layout build, `imb_small.f` reduced build for proofs and Verilator runs), lint waivers |
 | dv/ | reference model and test codes (model/), top-level testbench (tb/), unit testbenches (unit/), bound checkers (sva/), planted faults (mutants/), proofs (formal/) |
 | doc/ | interface and architecture specifications, verification plan, design review |
 | sw/ | C register header |
