@@ -44,7 +44,8 @@ module tb_shifter;
   word_t                            stimulus;
   word_t                            seen          [CONFIGS];
 
-  // controls as the core registers them for the inverse shifters
+  // controls as the core registers them for the inverse shifters. z_i is not read under given controls, so it is
+  // driven with a random value.
   logic  [    Z_W-1:0]              given_wrap;
   lane_mask_t                       given_lanes;
   logic  [    Z_W-1:0]              given_z;
@@ -356,7 +357,7 @@ module tb_shifter;
     end
   endtask
 
-  // the state of the core's registers after reset: wrap 0 and no lane below z
+  // reset values of the core's registers (wrap 0, empty mask)
   task automatic run_single_empty();
     for (int unsigned repeat_index = 0; repeat_index < REPEATS; repeat_index++) begin
       @(negedge clk);
@@ -536,8 +537,8 @@ module tb_shifter;
     end
     #1;
 
-    // A row kept from a job with a larger z can hold a shift at or above the new z, and its wrap then wraps
-    // around. The core writes nothing back from such a row, so that slot is not checked.
+    // a row kept from a job with a larger z can hold a shift at or above the new z, and its wrap then wraps
+    // around. the core writes nothing back from such a row, so that slot is not checked.
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       if (size != 0 && int'(row_shift_s4_q[slot]) >= size) begin
         continue;
@@ -574,8 +575,8 @@ module tb_shifter;
     end
   endtask
 
-  // The core takes a job only while idle, so z and the mask change while the last row of the previous job is kept,
-  // and the first row of the new job follows some cycles later.
+  // the core takes a job only while idle, so z and the mask change while the last row of the previous job is kept,
+  // and the first row of the new job follows some cycles later
   task automatic start_job(int unsigned size, int unsigned pattern);
     given_cycle(1'b1, size, 1'b0, 0, 1'b1, pattern);
     repeat ($urandom_range(2)) begin
