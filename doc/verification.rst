@@ -537,7 +537,10 @@ own.
      - PSLVERR, read data and wait states of unmapped, misaligned and read-only accesses, of accesses while a
        commit is busy, and of a configuration write, a table write and a second commit right behind a commit
    * - ``unit_shifter``
-     - every lifting size and shift, forward and inverse, lanes above Z zero, the stage-2 register
+     - every lifting size and shift, forward and inverse, lanes above Z zero, the stage-2 register, the same for the
+       inverse shifts with the wrap amounts (Z minus the stage 4 shift) and the lane mask that the core registers for
+       them, random jobs, the reset values (wrap 0, empty mask), and a row kept across a change of Z, whose slots
+       with a shift at or above the new Z are not checked because the core writes nothing back from them
    * - ``unit_cn_array``
      - ties, equal inputs, zero and saturated Q, normalization for every factor, missing minima, inactive slots and
        lanes, random layers with the stored state
