@@ -337,7 +337,7 @@ active columns in 16 coarse bins of 8 keys. In the bin in which the count reache
 key, and the keys below that bin, of which there are fewer than K_MAX, go to a store that reuses the idle record
 buffer and the second walk's compaction. In cycles 0 and 1 of the pass the threshold key t* is found, the least key
 whose count of columns at or below it reaches K, with the number of admitted ties, K minus the count below t*. When
-fewer than K columns are active every column is admitted. OSD must start at least 2 cycles after the last tapped
+fewer than K columns are active every column is admitted. OSD must start at least 3 cycles after the last tapped
 word and only after a confidence pass of its own frame, because the pass overwrites the key store. The decoder core
 starts it 4 cycles after the last read at the earliest.
 

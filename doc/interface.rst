@@ -695,7 +695,8 @@ Statistics of OSD
 
 The OSD run counter counts every frame whose OSD pass ends with a result (solved or failed), and the OSD solved
 counter every such pass that solved its frame. They count in the cycle in which the pass ends, so a pass abandoned by
-an expiry or a reset counts in neither. The OSD accept counter counts decisions that leave on ``m_axis`` with accept
+an expiry or a reset counts in neither. A pass whose result comes in the cycle in which its job expires is
+abandoned too, and its frame leaves as a timeout. The OSD accept counter counts decisions that leave on ``m_axis`` with accept
 1 and converged 0. Two histograms of 16 bins count the decisions that leave with status decoded, the OSD bit set and
 every masked corrected outcome bit zero: the OSD confidence histogram by confidence / 8, the OSD cost histogram by
 min(cost / 16, 15). They follow the snapshot, clear and timing rules of the other counters and the existing
