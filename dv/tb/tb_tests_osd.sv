@@ -32,10 +32,10 @@ module tb_tests_osd
 
   // stimulus
 
-  // With every prior zero the posteriors stay zero, so belief propagation never converges on a
-  // nonzero syndrome, every key is 0 and the candidates are columns 0 to K' - 1 in index order.
-  // An error on candidate columns is then solved at cost 0, and with no logicals loaded the
-  // solved decision keeps confidence 127 and correction 0.
+  // every prior is zero, so belief propagation never converges on a nonzero syndrome and the
+  // candidates are columns 0 to K' - 1 in index order (every key is 0). an error on candidate
+  // columns is then solved at cost 0, and with no logicals loaded its decision keeps confidence
+  // 127 and correction 0
   function automatic tb_code osd_code(input tb_code base, input int unsigned k, input int unsigned order);
     tb_code code;
     code = base;
@@ -251,11 +251,13 @@ module tb_tests_osd
     bit ok;
     int unsigned count;
     decision_beat_t beat;
+
     count = tb_top.u_scoreboard.received.size();
     tb_top.u_latency.clear();
     tb_expect::expect_either(job.expected, BEAT_ALL, job.timeout_beat(), BEAT_ALL);
     tb_lib::send_job(job, 0, ok);
     tb_lib::drain(5000);
+
     latency = 0;
     timed_out = 1'b0;
     if (tb_top.u_scoreboard.received.size() != count + 1 || tb_top.u_latency.measured != 1) begin
@@ -551,6 +553,7 @@ module tb_tests_osd
     tb_expect::expect_either(first.expected, BEAT_ALL, first.timeout_beat(), BEAT_ALL);
     tb_lib::expect_job(second);
     tb_lib::send_job(first, 0, ok);
+
     tb_lib::write_reg(REG_CFG_DEADLINE, DEADLINE_MAX);
     tb_apb::write(REG_CMD, CMD_COMMIT, error);
     if (error) tb_error("osd expiry: commit refused");
@@ -558,6 +561,7 @@ module tb_tests_osd
     tb_lib::send_job(second, 0, ok);
     tb_lib::drain(5000);
     tb_lib::wait_commit(value);
+
     timed_out = 1'b0;
     latency = 0;
     if (tb_top.u_scoreboard.received.size() != count + 2 || tb_top.u_latency.measured != 2) begin
@@ -816,6 +820,7 @@ module tb_tests_osd
       tb_lib::drain(5000);
       runs++;
     end
+
     check_counters("osd flush", runs, code.check_mask);
     tb_lib::check_reg(REG_STATUS, 32'h0, 32'h18);
   endtask
@@ -1117,7 +1122,7 @@ module tb_tests_osd
     tb_lib::check_reg(REG_CFG_OSD, 32'h0, '1);
     check_counters("osd enable change", runs, code.check_mask);
 
-    // commit rule 9 is checked with the enable set only; a good commit clears COMMIT_ERROR
+    // CERR_OSD is raised only with the enable set, and a good commit clears COMMIT_ERROR
     words = '{32'h0004_0001, 32'h0004_0000, 32'h0000_0001 | (32'(K_MAX + 1) << 8), 32'h0000_0000 | (32'(K_MAX + 1) << 8),
               32'h0005_0101, 32'h0005_0100, 32'h0007_3F01, 32'h0007_3F00, 32'h0004_0003 | (32'(K_MAX) << 8)};
     foreach (words[index]) begin
