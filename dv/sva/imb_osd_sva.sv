@@ -123,7 +123,7 @@ module imb_osd_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     osd_core_result_o.valid |-> (int'(osd_core_result_o.cost) <= COST_BOUND));
 
-  // elimination: step j holds candidate j, with bit j and earlier bits only in its combination
+  // elimination steps
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       step_index_q <= '0;
@@ -162,6 +162,7 @@ module imb_osd_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     osd_elim_step |-> (int'(step_index_q) < K_MAX));
 
+  // step j combines candidate j with earlier candidates only
   a_step_combination :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     step_valid |-> ((elim_current_combination & own_bit) != '0)
