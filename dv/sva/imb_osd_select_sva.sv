@@ -94,6 +94,7 @@ module imb_osd_select_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     osd_select_start_i.valid |-> walk_fresh_q);
 
+  // start of a pass
   a_tap_outside_pass :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_osd_tap_valid_i |-> !pass_open_q);
 
@@ -149,7 +150,7 @@ module imb_osd_select_sva
     end
   end
 
-  // second walk: posterior words in cycles 1 to nb, support rows requested one cycle later
+  // second walk, with posterior words in cycles 1 to nb and support rows one cycle later
   a_walk_posteriors :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pass_open_q && !osd_select_start_i.valid && (pass_age_q <= AGE_W'(pass_q.nb))
@@ -243,6 +244,7 @@ module imb_osd_select_sva
   a_records_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) record_count_q <= OSD_COUNT_W'(K_MAX));
 
+  // coverage
   c_store_nearly_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     tap_history_q[2] && (record_count_q == OSD_COUNT_W'(K_MAX - 1)));
