@@ -35,8 +35,8 @@ EXTRA = [("bb90_r2", (0.01, 0.02, 0.03), 8)]
 SLIDING_PLAN = [("toric4x6_r4", (0.015, 0.02, 0.025), 8, 2, 3)]
 SLIDING_FRAMES = 100000
 CHUNK = 20000
-# ordered-statistics post-processor on the window-mode points: K, L and cost limit; the OSD threshold is the
-# window threshold
+
+# post-processor K, L and cost limit on the window-mode points, with the window threshold as OSD threshold
 OSD_K = 32
 OSD_ORDER = 4
 OSD_COST_LIMIT = 8191
