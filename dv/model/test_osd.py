@@ -324,12 +324,15 @@ def test_carry_patch():
     detectors = (rng.random((300, code.mb + 2, code.z)) < 0.3).astype(np.uint8)
     priors = rng.integers(2, 12, size=(code.nb, code.z))
     committed = code.logicals * columns[None, :, None]
+
     result = decoder.decode(code.rows, code.nb, code.z, priors, detectors[:, : code.mb], committed, 12, 1)
     batch = decoder.post_process(code.rows, code.nb, code.z, result, detectors[:, : code.mb], committed, 6, 4)
     hits = np.flatnonzero(batch.solved)
     assert len(hits)
     plain = decoder.carry(code.rows, code.z, detectors[:, : code.mb], result.posterior, 1, columns)
     patched = decoder.carry(code.rows, code.z, detectors[:, : code.mb], result.posterior, 1, columns, batch.flips)
+
+    # expected carry patch
     for f in range(len(detectors)):
         patch = np.zeros((code.mb - 1, code.z), dtype=np.uint8)
         for c, i in zip(*np.nonzero(batch.flips[f])):
@@ -350,6 +353,7 @@ def test_attempt_osd_bit_and_cost():
     priors = rng.integers(2, 12, size=(code.nb, code.z))
     result = decoder.decode_attempt(code.rows, code.nb, code.z, priors, detectors, code.logicals, 12, 1, code.bpr, 1,
                                     mask, osd=(6, 4))
+
     windows = list(zip(result.windows, result.window_osd))
     settled = np.all([w.converged | o.solved for w, o in windows], axis=0)
     solved = np.any([o.solved for _, o in windows], axis=0)
