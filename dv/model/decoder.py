@@ -392,6 +392,7 @@ def post_process(code_rows, nb, z, result, syndromes, supports, k, order):
     flips = np.zeros((frames, nb, z), dtype=bool)
     supports = np.asarray(supports).reshape(len(supports), nb * z).astype(bool)
     h = parity_matrix(code_rows, nb, z)
+
     for f in np.flatnonzero(ran):
         out = osd(code_rows, nb, z, result.posterior[f], syndromes[f], k, order, h)
         if not out.solved:
