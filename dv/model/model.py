@@ -314,6 +314,7 @@ def decode_window(bank, syndrome, final, depth=decoder.PIPE_DEPTH):
                             depth=depth)
     window = Window(bool(result.converged[0]), int(result.iterations[0]), int(result.confidence[0]),
                     int(result.correction[0]))
+
     flips = None
     if bank.osd_enable:
         batch = decoder.post_process(rows, bank.nb, bank.z, result, syndrome[None], supports, bank.osd_k,
