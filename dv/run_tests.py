@@ -79,6 +79,11 @@ TESTS = [
     ("osd_flush_full", "full"),
     ("osd_reset_full", "full"),
     ("osd_expiry_full", "full"),
+    ("gaps_osd_sliding_flush", "small"),
+    ("gaps_osd_sliding_reset", "small"),
+    ("gaps_osd_sliding_expiry", "small"),
+    ("gaps_osd_sliding_backpressure", "small"),
+    ("gaps_osd_k_columns", "small"),
 ]
 
 # unit testbenches: name, file list, top

@@ -162,6 +162,8 @@ module tb_top;
 
   tb_tests_cover u_cover ();
 
+  tb_tests_gaps u_gaps ();
+
   // asserted at any point of a cycle, released just after a rising edge; the bus models drive
   // at the falling edge, so an access or beat queued on return lands in the first cycle after reset
   task automatic apply_reset(input int unsigned hold, input int unsigned phase);
@@ -228,6 +230,7 @@ module tb_top;
       if (!found) u_sliding.run(test, found);
       if (!found) u_osd.run(test, found);
       if (!found) u_cover.run(test, found);
+      if (!found) u_gaps.run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
     end
 
