@@ -352,6 +352,9 @@ module tb_tests_gaps
     attempt = osd_attempt(code, 1, 1'b1, 16'(rand32()));
     single_attempt(code, attempt, reference, timed_out);
     if (timed_out) tb_error("osd sliding expiry: timeout at the largest deadline");
+    if (reference > code.job_cycles() + code.osd_cycles())
+      tb_error($sformatf("osd sliding expiry: decided %0d cycles after the last beat, above J(b) + O(b) = %0d",
+                         reference, code.job_cycles() + code.osd_cycles()));
     runs = 2;
     windows = 2;
 
