@@ -435,8 +435,8 @@ own.
        last group at least once
    * - ``osd_latency``
      - full size, cap 32, K 32, L 4, jobs every 512 cycles that all go through OSD, half of them solved: every
-       decision within 448 cycles and within J(b) + O(b) of its last beat, the OSD counters and histograms, then
-       the largest K of the reset deadline (K 40 at cap 32, K 48 at cap 31) with no timeout
+       decision within 448 cycles and within J(b) + O(b) of its last beat, no timeout, and the OSD counters and
+       histograms. K above K_MAX (32) cannot be set, so the larger K that the reset deadline would allow is not run
    * - ``osd_period``, ``osd_iteration``
      - full size, OSD in every job, one beat every 64 cycles with no aggregator stall and last beats 512 cycles
        apart, the iteration length (8 cycles) from caps 32 and 24, and the latency difference of K 32 and K 8
@@ -467,6 +467,25 @@ own.
    * - ``osd_backpressure``, ``osd_first_cycle``
      - the decision stream stalled for 2,500 cycles and at 20% ready with OSD frames arriving, nothing lost and no
        timeout, and an access to every new register in the first cycle after a reset that cut an OSD frame
+   * - ``gaps_osd_sliding_flush``, ``gaps_osd_sliding_reset``
+     - reduced build, C 1 and 2: a flush and a reset while window 0 of an attempt is in OSD (at C 2 with the first
+       new beat of window 1 taken). The flush gives one frame-error decision and the reset none, the attempt's later
+       beats are dropped, and the next attempt, whose middle and final windows are both solved, is decided
+       normally. After the flush the middle window counts in STAT_WINDOWS, STAT_OSD_RUNS and STAT_OSD_SOLVED, with
+       no overrun
+   * - ``gaps_osd_sliding_expiry``
+     - reduced build, attempts whose middle and final windows are both solved by OSD: every deadline from 24 cycles
+       before the final window's OSD pass to its result, with the checks of ``osd_expiry`` and only finished passes
+       and decoded final windows counted. Then the final beat is sent right behind the middle window at deadlines
+       0 to 2, where it waits for the middle window's pass (one overrun each) and times out
+   * - ``gaps_osd_sliding_backpressure``
+     - reduced build, the decision stream stalled for 2,500 cycles and then at 20% ready while attempts of one to
+       three windows arrive back to back, with their middle and final windows solved by OSD: nothing lost, no
+       timeout, and the OSD counters, histograms and STAT_WINDOWS
+   * - ``gaps_osd_k_columns``
+     - reduced build, K 6, 4 and 1 on a code of four active columns: every candidate alone, two columns and a
+       residual outside the span. The decisions at K 6 and K 4 are 2 cycles apart and those at K 6 and K 1 are 5
+       cycles apart, because O(b) is set by the programmed K and not by K'
    * - ``stats_lag``
      - a snapshot and a clear one cycle before, in and one cycle after the cycle in which a decision counts
    * - ``port_reset_one_edge``, ``port_first_cycle_one_edge``
@@ -545,7 +564,11 @@ own.
 The OSD tests predict every decision without the reference model. Their codes have all priors zero, so the
 posteriors stay zero, a nonzero syndrome never converges and every key is 0. The candidates are then the columns
 0 to K' - 1, an error on candidate columns is solved at cost 0 with the confidence (127, no logicals loaded) and
-correction of the confidence pass, and detector rows that differ on two equal block-rows make OSD fail.
+correction of the confidence pass, and detector rows that differ on two equal block-rows make OSD fail. Every check
+of these codes has at least two columns, because a check of one column converges even from zero priors. In the
+sliding tests every candidate lies in a committed block-column, so a solved middle window carries zero rows, and a
+final window whose new rows hold the syndrome of two candidate columns that cancel on the carried rows is solved as
+well.
 
 Every test above runs in the event-driven simulator, and ``make test`` also runs the reduced-build tests in
 Verilator. ``make coverage`` runs them all again in Verilator, the full-size tests and replays on the full build and
