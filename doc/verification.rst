@@ -604,6 +604,13 @@ session holds the requested number of decided jobs. Each code is drawn as follow
      - about two codes in five (always the first code of a session): the enable, C from 1 to ROUNDS - 1, a commit
        mask that holds every block-column of the committed rows and random other bits, attempts of k = 0 to 6 later
        windows, and refused copies that break rule 8 (ROUNDS of 1, C of 0 or ROUNDS, a committed column missing)
+   * - post-processor
+     - about half of the codes, window and sliding alike: the enable, the accept enable in three codes of four, K
+       from 1, 2, 8, 16, 24, 31 and 32 or from 1 to 32, and L from 0 to 4. The OSD threshold is the confidence of
+       an OSD frame of the code plus -1, 0 or +1, or 0, or a random value, and the cost limit the cost of such a
+       frame plus -1, 0 or +1, or 8,191, or a random value below 400. The other codes keep the enable clear with
+       random fields, K 0 and L above 4 included. Refused copies break rule 9 (K 0, K above K_MAX, L above 4, or
+       the enable with K 0).
    * - normalization, iteration cap
      - 1 to 16, or one of 10, 12, 13, 14 and 16; cap 1 to 32, weighted toward 1 to 4, 31 and 32
    * - logicals and supports
