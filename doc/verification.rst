@@ -474,9 +474,9 @@ own.
        normally. After the flush the middle window counts in STAT_WINDOWS, STAT_OSD_RUNS and STAT_OSD_SOLVED, with
        no overrun
    * - ``gaps_osd_sliding_expiry``
-     - reduced build, attempts whose middle and final windows are both solved by OSD: every deadline from 24 cycles
-       before the final window's OSD pass to its result, with the checks of ``osd_expiry`` and only finished passes
-       and decoded final windows counted. Then the final beat is sent right behind the middle window at deadlines
+     - reduced build, attempts whose middle and final windows are both solved by OSD: every deadline from O(b) + 24
+       cycles below the attempt's latency up to it, with the checks of ``osd_expiry``, the latency within J(b) +
+       O(b), and only finished passes and decoded final windows counted. Then the final beat is sent right behind the middle window at deadlines
        0 to 2, where it waits for the middle window's pass (one overrun each) and times out
    * - ``gaps_osd_sliding_backpressure``
      - reduced build, the decision stream stalled for 2,500 cycles and then at 20% ready while attempts of one to
