@@ -750,3 +750,105 @@ bind imb_top imb_formal_osd_join_mirror_sva u_formal_osd_join_mirror_sva (
     .job_cfg  (u_core.job_cfg_q),
     .job_bank (u_core.job_q.bank)
 );
+
+module imb_formal_ingest_mirror_sva
+  import imb_pkg::*;
+(
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input bank_cfg_array_t                      store_cfg_i,
+    input job_desc_t                            ingest_core_desc_o,
+    input logic                                 ingest_core_desc_valid_o,
+    input logic                                 core_ingest_desc_ready_i,
+    input window_syndrome_t [      WINDOWS-1:0] ingest_core_syndrome_o,
+    input window_event_t                        core_ingest_release_i
+);
+
+  logic                     desc_take;
+  logic       [WINDOWS-1:0] core_held_q;
+  logic                     next_window_q;
+  logic                     attempt_open_q;
+  bank_cfg_t                desc_cfg;
+  logic                     desc_syndrome_zero;
+  logic                     desc_lanes_clear;
+
+  assign desc_take = ingest_core_desc_valid_o && core_ingest_desc_ready_i;
+  assign desc_cfg = store_cfg_i[ingest_core_desc_o.bank];
+
+  // windows taken by the decoder and not yet released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_held_q <= '0;
+      next_window_q <= 1'b0;
+      attempt_open_q <= 1'b0;
+    end else begin
+      if (desc_take) begin
+        next_window_q <= !next_window_q;
+        attempt_open_q <= ingest_core_desc_o.middle;
+      end
+      for (int window = 0; window < WINDOWS; window++) begin
+        if (desc_take && (ingest_core_desc_o.window == WIN_W'(window))) begin
+          core_held_q[window] <= 1'b1;
+        end else if (core_ingest_release_i.valid && (core_ingest_release_i.window == WIN_W'(window))) begin
+          core_held_q[window] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    desc_syndrome_zero = 1'b1;
+    desc_lanes_clear = 1'b1;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if (ingest_core_syndrome_o[ingest_core_desc_o.window][row][lane]) begin
+          if (lane >= int'(desc_cfg.geometry.z)) begin
+            desc_lanes_clear = 1'b0;
+          end else if (row < int'(desc_cfg.geometry.mb)) begin
+            desc_syndrome_zero = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // descriptors alternate windows
+  a_handoff_alternate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o |-> (ingest_core_desc_o.window == next_window_q));
+
+  a_handoff_middle_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o && ingest_core_desc_o.middle
+    |-> !ingest_core_desc_o.frame_error && (ingest_core_desc_o.outcome == '0)
+        && desc_cfg.sliding.enable);
+
+  // a later window waits until the window before it is released
+  a_handoff_middle_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o && ingest_core_desc_o.middle |-> (core_held_q == '0));
+
+  a_handoff_after_middle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o && attempt_open_q && !ingest_core_desc_o.frame_error
+    |-> (core_held_q == '0));
+
+  // window contents at the hand-off
+  a_handoff_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o |-> desc_lanes_clear);
+
+  a_handoff_zero_flag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_core_desc_valid_o && !ingest_core_desc_o.frame_error
+    |-> (ingest_core_desc_o.zero_syndrome == desc_syndrome_zero));
+
+  for (genvar window = 0; window < WINDOWS; window++) begin : g_window
+    a_handoff_window_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_held_q[window] |-> $stable(ingest_core_syndrome_o[window]));
+  end
+
+endmodule
+
+bind imb_ingest imb_formal_ingest_mirror_sva u_formal_ingest_mirror_sva (.*);
