@@ -33,6 +33,7 @@
 #define IMB_REG_OSD_COST_HIST_BASE  0x440u
 #define IMB_REG_OSD_COST_HIST(bin)  (IMB_REG_OSD_COST_HIST_BASE + 4u * (unsigned)(bin))
 #define IMB_OSD_CONF_BIN_SHIFT      3u
+/* cost bin 15 also counts every cost above 255 */
 #define IMB_OSD_COST_BIN_SHIFT      4u
 
 /* shadow bank configuration */
@@ -176,7 +177,9 @@
 #define IMB_COMMIT_MASK_MASK        0x00FFFFFFu
 #define IMB_COMMIT_MASK_RESET       0x00000000u
 
-/* CFG_OSD, K from 1 to the build's K_MAX and order L up to 4 when enabled */
+/* CFG_OSD, K from 1 to the build's K_MAX and order L up to 4 when enabled.
+   The reset K of 32 is above K_MAX of the layout and reduced builds, so a commit
+   that sets the enable there must also lower K. */
 #define IMB_OSD_ENABLE_SHIFT        0u
 #define IMB_OSD_ENABLE_MASK         0x00000001u
 #define IMB_OSD_ACCEPT_SHIFT        1u
