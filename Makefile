@@ -17,13 +17,13 @@ VECTORS := $(BUILD)/vectors
 SIM_JOBS ?=
 SIM_JOBS_OPTION = $(if $(SIM_JOBS),--jobs $(SIM_JOBS))
 
-.PHONY: all ci lint elab test model-test vectors sim-test mutants formal coverage synth compare clean
+.PHONY: all ci header lint elab test model-test vectors sim-test mutants formal coverage synth compare clean
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-equivalence pnr-gates
 .PHONY: random-vectors random
 
-all: lint elab test
+all: header lint elab test
 
-ci: lint elab test coverage formal mutants
+ci: header lint elab test coverage formal mutants
 
 # lint of every build: full, layout and reduced
 lint:
@@ -33,6 +33,11 @@ lint:
 	slang --quiet -f $(RTL_F) --top imb_top
 	slang --quiet -f rtl/imb_layout.f --top imb_top
 	slang --quiet -f $(SMALL_F) --top imb_top
+
+# the register header must build cleanly and agree with the OSD fields of the register map
+header:
+	mkdir -p $(BUILD)
+	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -o $(BUILD)/imb_regs_check sw/imb_regs_check.c
 
 # structural check of the full build
 elab:
