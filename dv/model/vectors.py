@@ -1667,6 +1667,130 @@ def test_osd_layout(rng):
     return s
 
 
+def read_osd_config(s):
+    s.read(m.REG_OSD)
+    s.read(m.REG_OSD_LIMITS)
+
+
+def test_osd_shadow(rng):
+    s = start("osd_shadow")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 300, cap=6)
+    solved = pick(np.flatnonzero(batch.solved), 4)
+    converged = pick(np.flatnonzero(result.converged), 1)
+    frames = solved[:2] + converged
+
+    s.note("active bank with OSD and its accept enabled")
+    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(threshold=1, cost_limit=4000))
+    s.enable()
+    read_osd_config(s)
+    osd_jobs(s, code, detectors, frames, batch.correction)
+
+    s.note("shadow writes alone change no decision")
+    s.write(m.REG_OSD, 0)
+    s.write(m.REG_OSD_LIMITS, 127)
+    read_osd_config(s)
+    osd_jobs(s, code, detectors, frames, batch.correction)
+
+    s.note("refused commits leave the active bank and keep the shadow")
+    cases = [
+        ("K 0", osd_settings(k=0)),
+        (f"K {m.FULL.k_max + 1}", osd_settings(k=m.FULL.k_max + 1)),
+        ("L 5", osd_settings(order=5)),
+        ("L 6, accept clear", osd_settings(order=6, accept=0)),
+        ("K 0 and L 7 with the limits at their ends", osd_settings(k=0, order=7, threshold=127, cost_limit=0)),
+    ]
+    for label, osd in cases:
+        s.note(label)
+        s.program_osd(osd)
+        s.commit()
+        assert s.block.commit_error == 1 << m.CERR_OSD
+        s.read(m.REG_COMMIT_ERROR)
+        s.read(m.REG_STATUS, 0x7)
+        s.read(m.REG_IRQ_STATUS, 0x3)
+        s.write(m.REG_IRQ_STATUS, 0x3)
+        read_osd_config(s)
+        osd_jobs(s, code, detectors, solved[2:3], batch.correction)
+
+    s.note("accepted corner settings, each taking effect for the next jobs")
+    for label, osd in (
+        (f"K {m.FULL.k_max}, L 4", osd_settings(k=m.FULL.k_max, threshold=0, cost_limit=0)),
+        ("K 1, L 0, accept clear", osd_settings(k=1, order=0, accept=0)),
+        ("enable clear, accept set, K 0, L 7", dict(OSD_DEFAULTS, accept=1, k=0, order=7, threshold=127)),
+        ("K 16, L 2, OSD threshold 127", osd_settings(k=16, order=2, threshold=127)),
+    ):
+        s.note(label)
+        s.program_osd(osd)
+        s.commit()
+        assert s.block.commit_error == 0
+        s.read(m.REG_COMMIT_ERROR)
+        s.read(m.REG_IRQ_STATUS, 0x3)
+        s.write(m.REG_IRQ_STATUS, 0x3)
+        read_osd_config(s)
+        osd_jobs(s, code, detectors, solved[:2], batch.correction)
+
+    s.note("writes refused while a commit waits for a job of the old bank")
+    s.program_osd(osd_settings(k=24, order=3, accept=0, threshold=3, cost_limit=500))
+    raw = m.raw_beats(detectors[solved[3]], code.bpr)
+    tag = s.next_tag()
+    for k in range(3):
+        s.beat(m.pack_lanes(raw[k]), tag, 0, False)
+    s.write(m.REG_CMD, m.CMD_COMMIT)
+    assert s.write(m.REG_OSD, 1 | 5 << 8) == 1
+    assert s.write(m.REG_OSD_LIMITS, 0x00010001) == 1
+    # the bank switches a few cycles after the commit write
+    for _ in range(6):
+        s.read(m.REG_ID)
+    s.read(m.REG_STATUS, 0x7)
+    read_osd_config(s)
+    for k in range(3, code.mb):
+        last = k == code.mb - 1
+        outcome = int(batch.correction[solved[3]]) & 0xFFFF
+        s.beat(m.pack_lanes(raw[k]), tag, 0, last, outcome if last else 0)
+    s.settle()
+    osd_jobs(s, code, detectors, frames, batch.correction)
+    s.read(m.REG_STATUS, 0x7)
+    s.read(m.REG_COMMIT_ERROR)
+    read_osd_config(s)
+    s.snapshot_osd()
+    return s
+
+
+def test_osd_stats(rng):
+    s = start("osd_stats")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 300, cap=6)
+    solved = pick(np.flatnonzero(batch.solved), 6)
+    failed = pick(np.flatnonzero(batch.ran & ~batch.solved), 1)
+    converged = pick(np.flatnonzero(result.converged), 2)
+    s.program(code, priors, cap=6, threshold=0, mask=0x0003, osd=osd_settings(threshold=1, cost_limit=4000))
+    s.enable()
+
+    s.note("first snapshot")
+    osd_jobs(s, code, detectors, solved[:3] + failed + converged[:1], batch.correction, dirty=solved[2:3])
+    s.snapshot_osd()
+
+    s.note("the snapshot holds while new decisions count")
+    osd_jobs(s, code, detectors, solved[3:5] + converged[1:], batch.correction)
+    s.drain()
+    s.read_osd_statistics()
+
+    s.note("a clear leaves the snapshot")
+    s.write(m.REG_CMD, m.CMD_CLEAR)
+    s.read_osd_statistics()
+    s.snapshot_osd()
+
+    s.note("snapshot and clear in one write: the snapshot comes first")
+    osd_jobs(s, code, detectors, solved[4:] + failed, batch.correction)
+    s.drain()
+    s.write(m.REG_CMD, m.CMD_SNAPSHOT | m.CMD_CLEAR)
+    s.read_osd_statistics()
+    s.snapshot_osd()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -1708,6 +1832,8 @@ TESTS = {
     "osd_disabled": test_osd_disabled,
     "osd_regs": test_osd_regs,
     "osd_layout": test_osd_layout,
+    "osd_shadow": test_osd_shadow,
+    "osd_stats": test_osd_stats,
 }
 
 
