@@ -42,6 +42,13 @@ class Session:
         self.lines.append(f"{'X' if error else 'W'} {addr:04x} {data & 0xFFFFFFFF:08x}")
         return error
 
+    def write_strobed(self, addr, data, strobes):
+        """S writes only the bytes whose strobe is set, here on configuration registers only."""
+        bytes_kept = sum(0xFF << (8 * i) for i in range(4) if (strobes >> i) & 1)
+        merged = (self.block.read_config(addr) & ~bytes_kept) | (data & bytes_kept)
+        assert self.block.apb_write(addr, merged) == 0
+        self.lines.append(f"S {addr:04x} {data & 0xFFFFFFFF:08x} {strobes & 0xF:x}")
+
     def read(self, addr, mask=0xFFFFFFFF):
         """R expects an accepted read, E one refused with PSLVERR."""
         data, error = self.block.apb_read(addr)
@@ -1791,6 +1798,38 @@ def test_osd_stats(rng):
     return s
 
 
+def test_osd_strobes(rng):
+    s = start("osd_strobes")
+    s.note("every strobe pattern on both OSD registers, from the reset values and from all ones")
+    for addr in (m.REG_OSD, m.REG_OSD_LIMITS):
+        for start_value in (None, 0xFFFFFFFF, 0):
+            if start_value is not None:
+                s.write(addr, start_value)
+            for strobes in range(16):
+                s.write_strobed(addr, int(rng.integers(1 << 32)), strobes)
+                s.read(addr)
+        s.write_strobed(addr, 0xFFFFFFFF, 0)
+        s.read(addr)
+
+    s.note("a strobed K change takes effect through a commit")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.03, 0.015)
+    detectors, result, batch, _ = osd_search(code, priors, rng, 0.05, 300, cap=6)
+    solved = pick(np.flatnonzero(batch.solved), 3)
+    s.program(code, priors, cap=6, threshold=0, osd=osd_settings(k=8, threshold=1))
+    s.enable()
+    osd_jobs(s, code, detectors, solved, batch.correction)
+    s.write_strobed(m.REG_OSD, 0xFFFF20FF, 0x2)
+    s.write_strobed(m.REG_OSD_LIMITS, 0x00000000, 0xC)
+    read_osd_config(s)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    read_osd_config(s)
+    osd_jobs(s, code, detectors, solved, batch.correction)
+    s.snapshot_osd()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -1834,6 +1873,7 @@ TESTS = {
     "osd_layout": test_osd_layout,
     "osd_shadow": test_osd_shadow,
     "osd_stats": test_osd_stats,
+    "osd_strobes": test_osd_strobes,
 }
 
 

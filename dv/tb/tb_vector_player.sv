@@ -51,6 +51,17 @@ module tb_vector_player
           if (fields != 3) tb_error($sformatf("vectors line %0d: bad write", line_number));
           else apb_expect(APB_ADDR_W'(value_a), 32'(value_b), op == "X", line_number);
         end
+        "S": begin
+          fields = $sscanf(line, "%s %h %h %h", op, value_a, value_b, value_c);
+          if (fields != 4) begin
+            tb_error($sformatf("vectors line %0d: bad strobed write", line_number));
+          end else begin
+            tb_apb::transfer(1'b1, APB_ADDR_W'(value_a), 32'(value_b), 4'(value_c), rdata, error, ok);
+            if (error)
+              tb_error($sformatf("vectors line %0d: write %h = %h with strobes %h gave PSLVERR", line_number,
+                                 value_a, value_b, value_c[3:0]));
+          end
+        end
         "R", "E": begin
           fields = $sscanf(line, "%s %h %h %h", op, value_a, value_b, value_c);
           if (fields != 4) begin
