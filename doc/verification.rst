@@ -412,7 +412,7 @@ own.
        K_MAX and above the active columns (``k``), L from 0 to 4 (``order``), the accept rule at the OSD threshold
        and cost limit (``accept``), middle windows and the carry patch (``sliding``), both OSD histograms with a
        clear (``hist``), the enable clear with any K and L (``disabled``), K 16 as in the layout build
-       (``layout``), and the registers (``regs``, ``shadow``, ``stats``, below)
+       (``layout``), and the registers (``regs``, ``shadow``, ``stats``, ``strobes``, below)
    * - ``sliding_latency``
      - full size, BPR 1, W 8, C 6, cap 32, one beat every 64 cycles, non-converging attempts of one to six windows:
        every decision within 448 cycles and within J(b) of the attempt's last beat, and the iteration length from
@@ -554,7 +554,7 @@ posteriors stay zero, a nonzero syndrome never converges and every key is 0. The
 0 to K' - 1, an error on candidate columns is solved at cost 0 with the confidence (127, no logicals loaded) and
 correction of the confidence pass, and detector rows that differ on two equal block-rows make OSD fail.
 
-The OSD registers are checked by three replays. ``replay_osd_regs`` reads the reset values of CFG_OSD,
+The OSD registers are checked by four replays. ``replay_osd_regs`` reads the reset values of CFG_OSD,
 CFG_OSD_LIMITS and the OSD statistics, writes every bit of both configuration registers, refuses writes to the
 statistics and their unmapped and misaligned neighbours, and commits every setting of rule 9 at its limits (K 0, 1,
 K_MAX and K_MAX + 1, 63, L 0, 4, 5 and 7, the enable clear), also together with rule 6. ``replay_osd_shadow`` shows
@@ -562,8 +562,9 @@ with OSD frames that shadow writes and refused commits (K 0, K_MAX + 1, L 5 to 7
 while the shadow keeps the written value, that accepted corner settings act from the next job, and that writes to
 both registers are refused while a commit waits for a job of the old bank, with the old bank read back meanwhile.
 ``replay_osd_stats`` checks that the OSD snapshot holds while new decisions count, that a clear leaves it, and
-that a write of snapshot and clear together snapshots first. Byte strobes are not exercised on any register,
-because the vector format writes whole words.
+that a write of snapshot and clear together snapshots first. ``replay_osd_strobes`` writes both configuration
+registers with every strobe pattern, and commits a K and a cost limit written by single bytes. The other registers
+are written with every strobe set only.
 
 ``make header`` compiles the software register header (sw/imb_regs.h) at -std=c11 -Wall -Wextra -pedantic -Werror,
 with static checks of the OSD offsets, fields and reset values against the register map. The header needs C99 or
