@@ -563,7 +563,7 @@ while the shadow keeps the written value, that accepted corner settings act from
 both registers are refused while a commit waits for a job of the old bank, with the old bank read back meanwhile.
 ``replay_osd_stats`` checks that the OSD snapshot holds while new decisions count, that a clear leaves it, and
 that a write of snapshot and clear together snapshots first. ``replay_osd_strobes`` writes both configuration
-registers with every strobe pattern, and commits a K and a cost limit written by single bytes. The other registers
+registers with every strobe pattern, and commits a K and a cost limit written with partial strobes. The other registers
 are written with every strobe set only.
 
 ``make header`` compiles the software register header (sw/imb_regs.h) at -std=c11 -Wall -Wextra -pedantic -Werror,
