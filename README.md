@@ -144,16 +144,16 @@ that run them, with their versions, in tools/README.rst.
 ## Building and testing
 
 The CI entry point is `.ci/run`, which installs the Python packages it needs and runs these targets, the
-independent ones side by side (lint, elab and the proofs at once, then, once the vectors are written, the tests,
+independent ones side by side (header, lint, elab and the proofs at once, then, once the vectors are written, the tests,
 coverage and the planted faults), with the parallel jobs of each shared out over the machine's cores:
 
 ```
-make lint elab test coverage
+make header lint elab test coverage
 make formal
 make mutants
 ```
 
-The test command is `make test`. `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the reduced build, `make elab` runs the
+The test command is `make test`. `make header` compiles the C register header at `-Wall -Wextra -pedantic -Werror` with static checks of its OSD fields, `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the reduced build, `make elab` runs the
 synthesis tool's structural check (no latch, loop, undriven or multiply driven net), `make test` runs the model's
 self-checks, writes the model vectors and runs every top-level and unit test in the event-driven simulator and the
 small-build tests in Verilator, `make coverage` builds the reduced and the full-size design in Verilator, runs the
