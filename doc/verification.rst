@@ -414,7 +414,8 @@ own.
        the cost limit at and past a frame's confidence and cost, and the check mask (``accept``), middle and final
        windows of sliding attempts (``sliding``), the OSD counters and histograms with clear and snapshot
        (``hist``), the enable clear with the other fields set (``disabled``), reset values, masks and commit rule 9
-       of the OSD registers (``regs``), and the frames of the gate-level replay at K 16 (``layout``)
+       of the OSD registers (``regs``), shadow writes, refused commits, snapshot and strobed writes of the OSD
+       registers (``shadow``, ``stats``, ``strobes``, below), and the frames of the gate-level replay at K 16 (``layout``)
    * - ``sliding_latency``
      - full size, BPR 1, W 8, C 6, cap 32, one beat every 64 cycles, non-converging attempts of one to six windows:
        every decision within 448 cycles and within J(b) of the attempt's last beat, and the iteration length from
@@ -581,6 +582,22 @@ of these codes has at least two columns, because a check of one column converges
 sliding tests every candidate lies in a committed block-column, so a solved middle window carries zero rows, and a
 final window whose new rows hold the syndrome of two candidate columns that cancel on the carried rows is solved as
 well.
+
+The OSD registers are checked by four replays. ``replay_osd_regs`` reads the reset values of CFG_OSD,
+CFG_OSD_LIMITS and the OSD statistics, writes every bit of both configuration registers, refuses writes to the
+statistics and their unmapped and misaligned neighbours, and commits every setting of rule 9 at its limits (K 0, 1,
+K_MAX and K_MAX + 1, 63, L 0, 4, 5 and 7, the enable clear), also together with rule 6. ``replay_osd_shadow`` shows
+with OSD frames that shadow writes and refused commits (K 0, K_MAX + 1, L 5 to 7) leave the active bank unchanged
+while the shadow keeps the written value, that accepted corner settings act from the next job, and that writes to
+both registers are refused while a commit waits for a job of the old bank, with the old bank read back meanwhile.
+``replay_osd_stats`` checks that the OSD snapshot holds while new decisions count, that a clear leaves it, and
+that a write of snapshot and clear together snapshots first. ``replay_osd_strobes`` writes both configuration
+registers with every strobe pattern, and commits a K and a cost limit written with partial strobes. The other registers
+are written with every strobe set only.
+
+``make header`` compiles the software register header (sw/imb_regs.h) at -std=c11 -Wall -Wextra -pedantic -Werror,
+with static checks of the OSD offsets, fields and reset values against the register map. The header needs C99 or
+later for the 64-bit masks of the decision beat.
 
 Every test above runs in the event-driven simulator, and ``make test`` also runs the reduced-build tests in
 Verilator. ``make coverage`` runs them all again in Verilator, the full-size tests and replays on the full build and
