@@ -1152,23 +1152,23 @@ the rest on the reduced build), runs the unit testbenches, merges the results, s
 the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
 lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
 
-.. list-table:: Coverage of the design with the post-processor (``make coverage SIM_JOBS=3``, seed 1, random seeds 1 to 8)
+.. list-table:: Coverage of the design with the post-processor (``make coverage`` in ``.ci/run``, seed 1, random seeds 1 to 8)
    :header-rows: 1
 
    * - Runs
      - Lines
      - Branches
    * - merged: reduced build, full-size build and unit testbenches
-     - 100% (1,565 of 1,565)
-     - 100% (954 of 954)
-   * - full-size build alone
-     - 99.0% (1,549 of 1,565)
-     - 98.7% (942 of 954)
+     - 100% (1,597 of 1,597)
+     - 100% (955 of 955)
+   * - full-size build alone (49 runs)
+     - 99.7% (1,593 of 1,597)
+     - 99.6% (951 of 955)
 
-All 99 runs passed. The run took 4,407 s of wall time on the shared 8-core machine (load average 15 to 24), vectors
-included, and each random seed took 880 to 1,260 s with three runs in parallel. The run read the exclusions before
-the two for the OSD adder trees were added, so its own report gives 954 of 956 branches (99.8%). The figures above
-are the same data scored again with ``--no-run``.
+All 104 runs passed. The figures come from the coverage target of a complete ``.ci/run`` on a clean clone (CI run
+time below), which took 4,363 s of wall time, 2,934 s of it for the full-size Verilator build while the tests, the
+planted faults and the proofs loaded the machine. Each random seed then took 892 to 1,350 s, eight at a time beside
+the proofs.
 
 dv/coverage_waivers.txt holds nine exclusions. The seven of the sliding-window release name the same statements as
 before at their lines in the design with the post-processor. The recovery arm of the decoder core's state register
@@ -1177,16 +1177,16 @@ sum includes O(b) at the largest field values (1,176 cycles a term). The two new
 the lane adder trees in the OSD selection and threshold units, which is never taken because Z_MAX is a power of two
 in both builds.
 
-In that run the full-size build alone missed the abort paths of the OSD sequencer and selection and the expiry and
-drain arms of the decoder core, because the expiry, flush and reset tests of OSD ran on the reduced build only.
-``osd_flush_full``, ``osd_reset_full`` and ``osd_expiry_full`` were added after the run to take these paths on the
-full-size build. It also missed the odd-width fold of the rank unit's adder tree and the range test of the sweep's
-last group, which K_MAX 6 of the reduced build takes and K_MAX 32 does not.
+The abort paths of OSD and most expiry arms of the decoder core are now also taken on the full-size build, by
+``osd_flush_full``, ``osd_reset_full`` and ``osd_expiry_full``. The full-size build alone still misses an expiry in
+the core's initialization and finish states (two lines and one branch each), which the reduced-build tests take, and
+the odd-width fold of the rank unit's adder tree and the range test of the sweep's last group, which K_MAX 6 of the
+reduced build takes and K_MAX 32 does not.
 
-Of the 86 cover properties of the checkers 85 were hit, every OSD cover point of the plan among them. The cover of a
-carry written in the cycle in which ingest takes a beat into the same window buffer (imb_ingest_sva) was not hit.
-``sliding_carry_beat`` was added after the run to reach it and counts its hits. The cover properties of the
-post-processor are listed below with their hits in the merged data.
+All 86 cover properties of the checkers were hit, every OSD cover point of the plan among them, and the cover of a
+carry written in the cycle in which ingest takes a beat into the same window buffer (imb_ingest_sva), which
+``sliding_carry_beat`` aims at. The cover properties of the post-processor are listed below with their hits in the
+merged data.
 
 .. list-table:: OSD cover properties
    :header-rows: 1
@@ -1196,22 +1196,22 @@ post-processor are listed below with their hits in the merged data.
      - Hits
    * - ``c_residual_outside_span``
      - a pass ends with the residual outside the span of the candidates (OSD fails)
-     - 1,405
+     - 1,443
    * - ``c_winner_not_x0``
      - a solved pass is won by a flipped solution rather than x0
-     - 26
+     - 34
    * - ``c_winner_x0``
      - a solved pass is won by x0
-     - 655
+     - 727
    * - ``c_nonpivot_in_list``
      - an elimination step finds no new pivot
-     - 4,581
+     - 4,813
    * - ``c_tie_refused``
      - a lane with the threshold key is refused in the second walk, so t* is admitted only in part
-     - 5,451
+     - 5,904
    * - ``c_tie_split_in_word``
      - lanes with the threshold key are admitted and refused in the same posterior word
-     - 775
+     - 909
    * - ``c_osd_middle_window``
      - OSD starts on a middle window of a sliding attempt
      - 1,055
@@ -1226,10 +1226,10 @@ post-processor are listed below with their hits in the merged data.
      - 2
    * - ``c_abort_in_elimination``
      - expiry during the elimination steps
-     - 7
+     - 8
    * - ``c_abort_after_elimination``
      - expiry after the elimination result, in the sweep, the patch or the result hold
-     - 28
+     - 40
 
 The tie covers are in the select checker (imb_osd_select_sva), the window covers in the decoder core checker
 (imb_core_sva) and the others in the post-processor checker (imb_osd_sva). The OSD tests never reach ``c_winner_not_x0``, because all their keys are 0 and every solution

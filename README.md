@@ -107,7 +107,7 @@ changes below, which the specification states:
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
-| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 99.0% and 98.7% on the full-size build alone, 85 of 86 cover properties hit (known issue `ingest-carry-cover`) | `make coverage` |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 99.7% and 99.6% on the full-size build alone, 86 of 86 cover properties hit | `make coverage` |
 | Cells of the layout build, synthesis | none stated | 387,500 cells, 28,936 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 427,381 standard cells and 6 SRAM macros, 5.37 mm2 of cells in a 10.31 mm2 core, 52.1% utilization | `make pnr` |
 | Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.899 ns / 6.332 ns | `make pnr` |
