@@ -1166,7 +1166,8 @@ lines or of branches. The report gives the figure of the full-size build alone o
      - 99.6% (951 of 955)
 
 All 104 runs passed. The figures come from the coverage target of a complete ``.ci/run`` on a clean clone (CI run
-time below), which took 4,363 s of wall time, 2,934 s of it for the full-size Verilator build while the tests, the
+time below), made before the ``gaps_*`` tests, the OSD register replays ``replay_osd_shadow``, ``replay_osd_stats``
+and ``replay_osd_strobes`` and the shifter testbench's given controls were added. The run took 4,363 s of wall time, 2,934 s of it for the full-size Verilator build while the tests, the
 planted faults and the proofs loaded the machine. Each random seed then took 892 to 1,350 s, eight at a time beside
 the proofs.
 
