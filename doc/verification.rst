@@ -751,47 +751,57 @@ formal`` has one target per proof task and starts the longest tasks first. The s
 of each target, the load at its start and the total in build/times.txt.
 
 The last complete run before the post-processor took 2,623 s on a loaded 8-core machine, and its CI run took 6,024 s.
-The final run with the post-processor was made on a clean clone with an empty home folder on the 8-core machine,
-which other work loaded at its start (load average 20) and for its first 35 minutes.
+A CI run of the design with the post-processor passed lint, elab, the tests, coverage and the planted faults but
+failed ``make formal`` with no proof failing. Each proof task ran with the shared prefix of its ``.sby`` file, so the
+tasks of one file shared a working folder and its status database, and two of them started together by ``make -j``
+could end on a database error (no such table). Locally the error came in 3 of 6 runs of the same pair of tasks. Each
+task now runs in a folder of its own with its own database, and 6 of 6 runs of the pair passed. The script also runs
+``make -k formal``, so every task runs after a failure, and ends with every task's status and the last lines of the
+log of each task that did not pass.
 
-.. list-table:: Wall time of the CI targets in the final run (``.ci/run``, clean clone, shared 8-core machine)
+The run below was made on a clean clone with an empty home folder, on the 8-core machine, which other work loaded
+(load average 20 to 40) for its first 70 minutes. It held every test and proof of this plan except the ``gaps_*``
+tests, the OSD register replays ``replay_osd_shadow``, ``replay_osd_stats`` and ``replay_osd_strobes``, the shifter
+testbench's given controls, the ingest hand-off mirror and the header check, which were added after it.
+
+.. list-table:: Wall time of the CI targets in the last complete run (``.ci/run``, clean clone, shared 8-core machine)
    :header-rows: 1
 
    * - Target
      - Wall time
      - CPU time
    * - ``make lint``
-     - 50 s
-     - 49 s
+     - 89 s
+     - 88 s
    * - ``make elab``
      - 1 s
      - 1 s
    * - vectors and random vectors
-     - 74 s
-     - 109 s
-   * - ``make test`` (145 passed)
-     - 488 s
-     - 911 s
+     - 260 s
+     - 279 s
+   * - ``make test`` (151 passed)
+     - 2,306 s
+     - 2,715 s
    * - ``make mutants`` (62 killed, 6 equivalent, 2 waived)
-     - 927 s
-     - 2,570 s
-   * - ``make formal`` (35 tasks, every one passed)
-     - 3,707 s
-     - 5,398 s
-   * - ``make coverage``
-     - 6,764 s
-     - 20,468 s
+     - 2,837 s
+     - 5,405 s
+   * - ``make formal`` (46 tasks, every one passed)
+     - FORMAL_WALL
+     - FORMAL_CPU
+   * - ``make coverage`` (104 passed)
+     - 4,363 s
+     - 9,548 s
    * - total (the run passed)
-     - 6,838 s
+     - TOTAL_WALL
      -
 
-The run misses the half-hour aim by far and comes close to the two-hour limit of a CI run. The proofs take 62 minutes, of which the full convergence proof at Z 3 is the
-longest task. Coverage is longer still: its random regression of 8 seeds at full size in Verilator, with the
-post-processor in about half of the codes, took 30 to 40 minutes a seed with 4 seeds at a time, in two rounds. In that run coverage
-had half the cores. The script now gives coverage every core, so that the 8 seeds run at once once the tests, the
-planted faults and most proofs have ended. That change was made after the run and has not been timed. The coverage
-figures of the Coverage section come from a separate complete ``make coverage`` run (4,407 s at load average 15 to
-24).
+The run misses the half-hour aim by far. The full convergence proof at Z 3 is the longest task and sets the end of
+the run. Under the load of the first 70 minutes the tests took 2,306 s against 483 s in the failed CI run, most of it
+in the reduced-build Verilator model (1,789 s). Coverage used less than half the CPU time of the run before, because
+the full-size model now runs at -O1, but its build took 2,934 s of wall time. The testbench's test program is one
+coroutine in the generated C++ (404,000 lines at full size, 271,000 at the reduced build), whose compile at -O0 is
+bound to one core and took over 680 s of CPU time at full size. Tasks that are not inlined would split it, but the
+Verilator release in use refuses them where a task reads a variable of another scope, which the tests do.
 
 Coverage run time
 ~~~~~~~~~~~~~~~~~
@@ -856,8 +866,9 @@ than 30 s. The run figures schedule the per-run CPU times of the CI run above on
 with the seeds divided by 8.3 or 4.5 and the other full-size runs by 4.5, and add the reduced and unit builds (about
 110 s of CPU time) spread over the 8 cores. At -O0 the same schedule gives 2,480 s for the runs in the new order and
 2,800 s in the old one. In CI the proofs, the planted
-faults and the tests share the machine with coverage, so it will take longer there. Neither ``make coverage`` nor
-``.ci/run`` has been run in full with these changes.
+faults and the tests share the machine with coverage, so it will take longer there. In the complete run of the
+table above, with more tests in the test program than when these figures were measured, the full-size build took
+2,934 s and the eight seeds 892 to 1,350 s of wall time each, beside the proofs.
 
 Assertions
 ----------
