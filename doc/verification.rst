@@ -700,15 +700,17 @@ Some values depend on cycle timing, which the model does not describe, and are n
      - Codes
    * - 1 to 8
      - 2,002
-     - 579
-     - 306
-     - 49
-     - 1,068
-     - 562
-     - 93
+     - 456
+     - 230
+     - 80
+     - 1,236
+     - 448
+     - 104
 
-The CI seeds hold 14 commits with a job of the old bank open, 23 commits with old-bank jobs queued and new-bank jobs
-sent at once, and 16 refused commits. ``make random-vectors`` prints these counts for every seed. Every decision of
+The CI seeds hold 26 commits with a job of the old bank open, 22 commits with old-bank jobs queued and new-bank jobs
+sent at once, and 15 refused commits. 42 of the codes are sliding-window codes (741 attempts, 2,179 middle windows),
+and 48 have OSD enabled, 25 of them sliding, which give 150 decisions through OSD, 21 of them accepted by the OSD
+rule. ``make random-vectors`` prints these counts for every seed. Every decision of
 the eight seeds matched in Verilator on the design with the input slice. After the registered APB read data and the
 decoder core timing changes were merged, seeds 1 to 20 of 250 jobs and seeds 21 to 24 of 500 jobs (7,004 decided jobs)
 were replayed in the event-driven simulator and every decision matched. On the merged design all eight seeds then
