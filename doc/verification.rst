@@ -788,17 +788,17 @@ testbench's given controls, the ingest hand-off mirror and the header check, whi
      - 2,837 s
      - 5,405 s
    * - ``make formal`` (46 tasks, every one passed)
-     - FORMAL_WALL
-     - FORMAL_CPU
+     - 4,954 s
+     - 8,515 s
    * - ``make coverage`` (104 passed)
      - 4,363 s
      - 9,548 s
    * - total (the run passed)
-     - TOTAL_WALL
+     - 4,954 s
      -
 
 The run misses the half-hour aim by far. The full convergence proof at Z 3 is the longest task and sets the end of
-the run. Under the load of the first 70 minutes the tests took 2,306 s against 483 s in the failed CI run, most of it
+the run, with 2,398 s of process time in 4,953 s of wall time on the loaded machine. Under the load of the first 70 minutes the tests took 2,306 s against 483 s in the failed CI run, most of it
 in the reduced-build Verilator model (1,789 s). Coverage used less than half the CPU time of the run before, because
 the full-size model now runs at -O1, but its build took 2,934 s of wall time. The testbench's test program is one
 coroutine in the generated C++ (404,000 lines at full size, 271,000 at the reduced build), whose compile at -O0 is
