@@ -761,47 +761,72 @@ task now runs in a folder of its own with its own database, and 6 of 6 runs of t
 ``make -k formal``, so every task runs after a failure, and ends with every task's status and the last lines of the
 log of each task that did not pass.
 
-The run below was made on a clean clone with an empty home folder, on the 8-core machine, which other work loaded
-(load average 20 to 40) for its first 70 minutes. It held every test and proof of this plan except the ``gaps_*``
-tests, the OSD register replays ``replay_osd_shadow``, ``replay_osd_stats`` and ``replay_osd_strobes``, the shifter
-testbench's given controls, the ingest hand-off mirror and the header check, which were added after it.
+Both runs below were made on clean clones with an empty home folder, on the 8-core machine. Other work loaded the
+machine (load average 20 to 40) for the first 70 minutes of the first run, which held every test and proof of this
+plan except the ``gaps_*`` tests, the OSD register replays ``replay_osd_shadow``, ``replay_osd_stats`` and
+``replay_osd_strobes``, the shifter testbench's given controls, the ingest hand-off mirror and the header check. The
+final run held all of them and ran alone.
 
-.. list-table:: Wall time of the CI targets in the last complete run (``.ci/run``, clean clone, shared 8-core machine)
+.. list-table:: Wall and CPU time of the CI targets (``.ci/run``, clean clone, 8-core machine)
    :header-rows: 1
 
    * - Target
-     - Wall time
-     - CPU time
+     - First run, wall
+     - First run, CPU
+     - Final run, wall
+     - Final run, CPU
+   * - ``make header``
+     - (not yet a target)
+     -
+     - 1 s
+     - 0 s
    * - ``make lint``
      - 89 s
      - 88 s
+     - 96 s
+     - 91 s
    * - ``make elab``
      - 1 s
      - 1 s
+     - 3 s
+     - 2 s
    * - vectors and random vectors
      - 260 s
      - 279 s
-   * - ``make test`` (151 passed)
-     - 2,306 s
+     - 202 s
+     - 305 s
+   * - ``make test``
+     - 2,306 s (151 passed)
      - 2,715 s
+     - 1,459 s (164 passed)
+     - 3,087 s
    * - ``make mutants`` (62 killed, 6 equivalent, 2 waived)
      - 2,837 s
      - 5,405 s
+     - 1,778 s
+     - 5,575 s
    * - ``make formal`` (46 tasks, every one passed)
      - 4,954 s
      - 8,515 s
-   * - ``make coverage`` (104 passed)
-     - 4,363 s
+     - 4,374 s
+     - 11,515 s
+   * - ``make coverage``
+     - 4,363 s (104 passed)
      - 9,548 s
-   * - total (the run passed)
+     - 3,463 s (112 passed)
+     - 9,957 s
+   * - total (both runs passed)
      - 4,954 s
      -
+     - 4,374 s
+     -
 
-The run misses the half-hour aim by far. The full convergence proof at Z 3 is the longest task and sets the end of
-the run, with 2,398 s of process time in 4,953 s of wall time on the loaded machine. Under the load of the first 70 minutes the tests took 2,306 s against 483 s in the failed CI run, most of it
-in the reduced-build Verilator model (1,789 s). Coverage used less than half the CPU time of the run before, because
-the full-size model now runs at -O1, but its build took 2,934 s of wall time. The testbench's test program is one
-coroutine in the generated C++ (404,000 lines at full size, 271,000 at the reduced build), whose compile at -O0 is
+The runs miss the half-hour aim by far. The full convergence proof at Z 3 is the longest task and sets the end of
+each run, with 2,398 s of process time in 4,953 s of wall time in the first run. Most of the time of ``make test`` is
+the build of the reduced-build Verilator model (1,789 s in the first run and 1,018 s in the final one, against a whole
+target of 483 s in the failed CI run). Coverage used less than half the CPU time of the runs before, because the
+full-size model now runs at -O1, but its build took 2,934 s and 1,948 s of wall time. The testbench's test program is
+one coroutine in the generated C++ (404,000 lines at full size, 271,000 at the reduced build), whose compile at -O0 is
 bound to one core and took over 680 s of CPU time at full size. Tasks that are not inlined would split it, but the
 Verilator release in use refuses them where a task reads a variable of another scope, which the tests do.
 
@@ -868,9 +893,10 @@ than 30 s. The run figures schedule the per-run CPU times of the CI run above on
 with the seeds divided by 8.3 or 4.5 and the other full-size runs by 4.5, and add the reduced and unit builds (about
 110 s of CPU time) spread over the 8 cores. At -O0 the same schedule gives 2,480 s for the runs in the new order and
 2,800 s in the old one. In CI the proofs, the planted
-faults and the tests share the machine with coverage, so it will take longer there. In the complete run of the
+faults and the tests share the machine with coverage, so it will take longer there. In the first run of the
 table above, with more tests in the test program than when these figures were measured, the full-size build took
-2,934 s and the eight seeds 892 to 1,350 s of wall time each, beside the proofs.
+2,934 s and the eight seeds 892 to 1,350 s of wall time each, beside the proofs, and in the final run 1,948 s and
+907 to 1,385 s.
 
 Assertions
 ----------
@@ -1178,9 +1204,11 @@ lines or of branches. The report gives the figure of the full-size build alone o
      - 99.7% (1,593 of 1,597)
      - 99.6% (951 of 955)
 
-All 104 runs passed. The figures come from the coverage target of a complete ``.ci/run`` on a clean clone (CI run
-time below), made before the ``gaps_*`` tests, the OSD register replays ``replay_osd_shadow``, ``replay_osd_stats``
-and ``replay_osd_strobes`` and the shifter testbench's given controls were added. The run took 4,363 s of wall time, 2,934 s of it for the full-size Verilator build while the tests, the
+All 112 runs of the final ``.ci/run`` (CI run time) passed and gave the figures above. They are the same as in the
+first run, which had 104 runs, before the ``gaps_*`` tests, the OSD register replays ``replay_osd_shadow``,
+``replay_osd_stats`` and ``replay_osd_strobes`` and the shifter testbench's given controls were added. The final run
+took 3,463 s of wall time, 1,948 s of it for the full-size Verilator build, and each random seed took 907 to 1,385 s,
+eight at a time beside the proofs. The first run took 4,363 s of wall time, 2,934 s of it for the full-size Verilator build while the tests, the
 planted faults and the proofs loaded the machine. Each random seed then took 892 to 1,350 s, eight at a time beside
 the proofs.
 
