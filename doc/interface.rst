@@ -771,7 +771,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - COMMIT_ERROR
      - RO
      - 0
-     - bits 9:0 rules failed by the last refused commit
+     - bits 9:0 rules failed by the latest commit check, 0 after a good commit
    * - 0x020 to 0x034
      - STAT_*
      - RO
@@ -900,8 +900,10 @@ Two complete configuration banks are held. One is active and serves every job bo
 which software edits through the configuration addresses. After reset bank 0 is active, no bank is valid, and
 ``STATUS.configured`` is 0. Writing ``CMD.commit`` starts a commit:
 
-1. ``STATUS.commit_busy`` is set and the shadow bank is checked against the rules below. A failed check writes the failed
-   rules to COMMIT_ERROR, sets ``IRQ_STATUS.commit_error`` and ends the commit with the active bank unchanged.
+1. ``STATUS.commit_busy`` is set, COMMIT_ERROR is cleared and the shadow bank is checked against the rules below.
+   When the check ends, COMMIT_ERROR takes the set of failed rules, which is empty for a good commit. A failed check
+   also sets ``IRQ_STATUS.commit_error`` and ends the commit with the active bank unchanged. COMMIT_ERROR keeps its
+   value until the next commit starts.
 2. The shadow bank becomes active in the cycle after the check passes, and ``STATUS.configured`` is set. A job whose
    first beat is taken by ingest in a later cycle binds to the new bank. Jobs already bound keep the old bank.
 3. The commit waits until every job bound to the old bank has been decided, that is, until its decision beat has
