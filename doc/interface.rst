@@ -551,6 +551,8 @@ post-processor (OSD). OSD looks, among the frame's least reliable columns, for a
 frame's residual syndrome exactly. A frame is a job, or any window of a sliding attempt, middle windows included. OSD
 is a property of the configuration bank: ``CFG_OSD.enable`` of the bank that the frame is bound to decides whether it
 runs. With the enable clear (the reset value) the block behaves as described in the rest of this specification.
+K resets to the smaller of 32 and K_MAX (32 at full size, 16 in the layout build and 6 in the reduced build) and L to
+4, so a commit that sets only the enable after reset passes rule 9 in every build.
 
 OSD runs on a frame with status decoded that did not converge, that is, whose iteration count is the cap and whose
 check-only sweep after the cap did not find the syndrome reproduced. It never runs on a converged frame, a frame
@@ -840,7 +842,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
    * - 0x11C
      - CFG_OSD
      - RW
-     - 0x0004_2000
+     - 0x0004_2000 (full), 0x0004_1000 (layout), 0x0004_0600 (reduced)
      - bit 0 OSD enable, bit 1 OSD accept enable, bits 13:8 K, bits 18:16 order L
    * - 0x120
      - CFG_OSD_LIMITS

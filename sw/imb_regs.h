@@ -178,8 +178,8 @@
 #define IMB_COMMIT_MASK_RESET       0x00000000u
 
 /* CFG_OSD, K from 1 to the build's K_MAX and order L up to 4 when enabled.
-   The reset K of 32 is above K_MAX of the layout and reduced builds, so a commit
-   that sets the enable there must also lower K. */
+   K resets to the smaller of 32 and K_MAX, so K and the register's reset value
+   are given for each build. */
 #define IMB_OSD_ENABLE_SHIFT        0u
 #define IMB_OSD_ENABLE_MASK         0x00000001u
 #define IMB_OSD_ACCEPT_SHIFT        1u
@@ -188,10 +188,17 @@
 #define IMB_OSD_K_MASK              0x00003F00u
 #define IMB_OSD_ORDER_SHIFT         16u
 #define IMB_OSD_ORDER_MASK          0x00070000u
-#define IMB_OSD_K_RESET             32u
+#define IMB_OSD_K_MAX_FULL          32u
+#define IMB_OSD_K_MAX_LAYOUT        16u
+#define IMB_OSD_K_MAX_REDUCED       6u
+#define IMB_OSD_K_RESET_FULL        32u
+#define IMB_OSD_K_RESET_LAYOUT      16u
+#define IMB_OSD_K_RESET_REDUCED     6u
 #define IMB_OSD_ORDER_RESET         4u
 #define IMB_OSD_ORDER_MAX           4u
-#define IMB_OSD_RESET               0x00042000u
+#define IMB_OSD_RESET_FULL          0x00042000u
+#define IMB_OSD_RESET_LAYOUT        0x00041000u
+#define IMB_OSD_RESET_REDUCED       0x00040600u
 
 /* CFG_OSD_LIMITS */
 #define IMB_OSD_LIMITS_THRESHOLD_SHIFT  0u

@@ -16,10 +16,22 @@ _Static_assert(IMB_OSD_ENABLE_SHIFT == 0u && FIELD_IS(IMB_OSD_ENABLE_MASK, IMB_O
 _Static_assert(IMB_OSD_ACCEPT_SHIFT == 1u && FIELD_IS(IMB_OSD_ACCEPT_MASK, IMB_OSD_ACCEPT_SHIFT, 1), "accept");
 _Static_assert(IMB_OSD_K_SHIFT == 8u && FIELD_IS(IMB_OSD_K_MASK, IMB_OSD_K_SHIFT, 6), "K");
 _Static_assert(IMB_OSD_ORDER_SHIFT == 16u && FIELD_IS(IMB_OSD_ORDER_MASK, IMB_OSD_ORDER_SHIFT, 3), "order");
-_Static_assert(IMB_OSD_RESET == 0x00042000u, "CFG_OSD reset");
-_Static_assert(IMB_OSD_RESET == (IMB_OSD_K_RESET << IMB_OSD_K_SHIFT | IMB_OSD_ORDER_RESET << IMB_OSD_ORDER_SHIFT),
-               "CFG_OSD reset fields");
-_Static_assert(IMB_OSD_ORDER_MAX == 4u, "order limit");
+_Static_assert(IMB_OSD_ORDER_MAX == 4u && IMB_OSD_ORDER_RESET == 4u, "order limit and reset");
+
+/* CFG_OSD reset per build, K the smaller of 32 and K_MAX */
+#define K_RESET_OF(k_max) ((k_max) < 32u ? (k_max) : 32u)
+#define OSD_RESET_OF(k) ((k) << IMB_OSD_K_SHIFT | IMB_OSD_ORDER_RESET << IMB_OSD_ORDER_SHIFT)
+
+_Static_assert(IMB_OSD_K_MAX_FULL == 32u && IMB_OSD_K_MAX_LAYOUT == 16u && IMB_OSD_K_MAX_REDUCED == 6u, "K_MAX");
+_Static_assert(IMB_OSD_K_RESET_FULL == K_RESET_OF(IMB_OSD_K_MAX_FULL), "K reset, full");
+_Static_assert(IMB_OSD_K_RESET_LAYOUT == K_RESET_OF(IMB_OSD_K_MAX_LAYOUT), "K reset, layout");
+_Static_assert(IMB_OSD_K_RESET_REDUCED == K_RESET_OF(IMB_OSD_K_MAX_REDUCED), "K reset, reduced");
+_Static_assert(IMB_OSD_RESET_FULL == 0x00042000u && IMB_OSD_RESET_FULL == OSD_RESET_OF(IMB_OSD_K_RESET_FULL),
+               "CFG_OSD reset, full");
+_Static_assert(IMB_OSD_RESET_LAYOUT == 0x00041000u && IMB_OSD_RESET_LAYOUT == OSD_RESET_OF(IMB_OSD_K_RESET_LAYOUT),
+               "CFG_OSD reset, layout");
+_Static_assert(IMB_OSD_RESET_REDUCED == 0x00040600u
+               && IMB_OSD_RESET_REDUCED == OSD_RESET_OF(IMB_OSD_K_RESET_REDUCED), "CFG_OSD reset, reduced");
 
 /* CFG_OSD_LIMITS */
 _Static_assert(IMB_REG_CFG_OSD_LIMITS == 0x120u, "CFG_OSD_LIMITS");
