@@ -124,7 +124,7 @@ package imb_pkg;
   localparam logic [NORM_W-1:0] NORM_RESET = NORM_W'(14);
   localparam logic [ITER_W-1:0] ITER_CAP_RESET = ITER_W'(ITER_CAP_MAX);
   localparam logic [CYCLES_W-1:0] DEADLINE_RESET = CYCLES_W'(432);
-  localparam logic [OSD_K_W-1:0] OSD_K_RESET = OSD_K_W'(32);
+  localparam logic [OSD_K_W-1:0] OSD_K_RESET = OSD_K_W'((K_MAX < 32) ? K_MAX : 32);
   localparam logic [OSD_ORDER_W-1:0] OSD_ORDER_RESET = OSD_ORDER_W'(4);
   localparam logic [OSD_COST_W-1:0] OSD_COST_LIMIT_RESET = OSD_COST_W'(OSD_COST_MAX);
 

@@ -75,7 +75,6 @@ STAT_NAMES = ("decisions", "accepts", "converged", "frame_errors", "timeouts", "
 OSD_STAT_NAMES = ("osd_runs", "osd_solved", "osd_accepts")
 OSD_ORDER_MAX = 4
 OSD_COST_MAX = (1 << 13) - 1
-OSD_RESET = 0x0004_2000
 OSD_LIMITS_RESET = 0x1FFF_0000
 
 
@@ -93,6 +92,10 @@ class Build:
             return (1 << value.bit_length()) - 1
 
         return {"mb": bits(self.mb_max), "nb": bits(self.nb_max), "z": bits(self.z_max)}
+
+    @property
+    def osd_k_reset(self):
+        return min(32, self.k_max)
 
     @property
     def col_mask(self):
@@ -126,7 +129,7 @@ class Bank:
     commit_mask: int = 0
     osd_enable: int = 0
     osd_accept: int = 0
-    osd_k: int = 32
+    osd_k: int = None
     osd_order: int = 4
     osd_threshold: int = 0
     osd_cost_limit: int = OSD_COST_MAX
@@ -137,6 +140,8 @@ class Bank:
 
     def __post_init__(self):
         rows, width = self.build.mb_max, self.build.slots
+        if self.osd_k is None:
+            self.osd_k = self.build.osd_k_reset
         if self.slots is None:
             self.slots = np.zeros((rows, width, 3), dtype=np.int64)
         if self.llr is None:

@@ -154,7 +154,7 @@ class Session:
 
     def program_osd(self, osd):
         """osd is None for the reset values, or a dict of enable, accept, k, order, threshold and cost_limit."""
-        osd = dict(OSD_DEFAULTS, **(osd or {}))
+        osd = {**OSD_DEFAULTS, "k": self.block.build.osd_k_reset, **(osd or {})}
         word = osd["enable"] | osd["accept"] << 1 | osd["k"] << 8 | osd["order"] << 16
         limits = osd["threshold"] | osd["cost_limit"] << 16
         if self.block.read_config(m.REG_OSD) != word:

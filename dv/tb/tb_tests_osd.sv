@@ -12,7 +12,7 @@ module tb_tests_osd
   localparam logic [31:0] CMD_CLEAR = 32'h8;
   localparam logic [31:0] IRQ_ALL = 32'h3F;
   localparam logic [31:0] IRQ_TIMEOUT = 32'h10;
-  localparam logic [31:0] OSD_RESET = 32'h0004_2000;
+  localparam logic [31:0] OSD_RESET = 32'h0004_0000 | (32'((K_MAX < 32) ? K_MAX : 32) << 8);
   localparam logic [31:0] OSD_LIMITS_RESET = 32'h1FFF_0000;
   localparam int unsigned LATENCY_LIMIT = 448;
   localparam int unsigned JOB_PERIOD = 512;

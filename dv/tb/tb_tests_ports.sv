@@ -9,6 +9,7 @@ module tb_tests_ports
   localparam logic [31:0] CMD_FLUSH = 32'h2;
   localparam logic [31:0] CMD_SNAPSHOT = 32'h4;
   localparam logic [31:0] CMD_CLEAR = 32'h8;
+  localparam logic [31:0] OSD_RESET = 32'h0004_0000 | (32'((K_MAX < 32) ? K_MAX : 32) << 8);
   localparam int unsigned TABLE_WAIT_MAX = 31;
   localparam int unsigned WAIT_ANY = 1000;
   localparam int unsigned LLR_END = REG_CFG_LLR_BASE + 64 * NB_MAX;
@@ -752,7 +753,7 @@ module tb_tests_ports
       local_read(APB_ADDR_W'(REG_OSD_CONF_HIST_BASE + 4 * index), 32'h0, '1, "reset");
       local_read(APB_ADDR_W'(REG_OSD_COST_HIST_BASE + 4 * index), 32'h0, '1, "reset");
     end
-    flop_read(REG_CFG_OSD, 32'h0004_2000, '1, "reset");
+    flop_read(REG_CFG_OSD, OSD_RESET, '1, "reset");
     flop_read(REG_CFG_OSD_LIMITS, 32'h1FFF_0000, '1, "reset");
     flop_read(REG_CFG_GEOMETRY, 32'h0, '1, "reset");
     flop_read(REG_CFG_DECODE, 32'h0000_200E, '1, "reset");
@@ -782,7 +783,7 @@ module tb_tests_ports
     flop_read(REG_CFG_OSD, 32'h0007_3F03, '1, "write");
     write_expect(REG_CFG_OSD_LIMITS, 32'hFFFF_FFFF, 1'b0, 0, 0, "write");
     flop_read(REG_CFG_OSD_LIMITS, 32'h1FFF_007F, '1, "write");
-    write_expect(REG_CFG_OSD, 32'h0004_2000, 1'b0, 0, 0, "write");
+    write_expect(REG_CFG_OSD, OSD_RESET, 1'b0, 0, 0, "write");
     write_expect(REG_CFG_OSD_LIMITS, 32'h1FFF_0000, 1'b0, 0, 0, "write");
 
     // a commit is busy right behind the command, then done
