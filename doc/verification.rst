@@ -1064,7 +1064,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_fail``
    * - M69
      - osd
-     - imb_osd_sweep.sv:157
+     - imb_osd_sweep.sv:171
      - data
      - a sweep solution beaten by another stays a best solution
      - killed, ``replay_osd_sliding``

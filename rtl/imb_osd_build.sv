@@ -94,12 +94,20 @@ module imb_osd_build
   end
 
   // group register
-  always_ff @(posedge clk_i) begin
-    if (select_build_group_i.valid) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_s1_q <= '0;
+    end else if (select_build_group_i.valid) begin
       cand_valid_s1_q <= select_build_group_i.cand_valid;
-      cand_s1_q <= select_build_group_i.cand;
     end else if (fetch) begin
       cand_valid_s1_q <= fetch_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_build_group_i.valid) begin
+      cand_s1_q <= select_build_group_i.cand;
+    end else if (fetch) begin
       cand_s1_q <= fetch_cand;
     end
   end

@@ -119,9 +119,16 @@ module imb_osd_sweep
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solution_valid_s1_q <= '0;
+    end else if (elim_sweep_valid_i) begin
+      solution_valid_s1_q <= solution_valid;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (elim_sweep_valid_i) begin
-      solution_valid_s1_q <= solution_valid;
       partial_s1_q <= partial_s1;
     end
   end
@@ -136,9 +143,16 @@ module imb_osd_sweep
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solution_valid_s2_q <= '0;
+    end else if (sweep_s1_valid_q) begin
+      solution_valid_s2_q <= solution_valid_s1_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (sweep_s1_valid_q) begin
-      solution_valid_s2_q <= solution_valid_s1_q;
       cost_s2_q <= cost_s1;
     end
   end
