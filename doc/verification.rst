@@ -1034,7 +1034,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_sliding`` (checker rule below)
    * - M64
      - osd
-     - imb_osd.sv:179
+     - imb_osd.sv:175
      - control
      - candidate groups are patched outside the patch state
      - killed, ``replay_osd_fail``
@@ -1064,7 +1064,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_fail``
    * - M69
      - osd
-     - imb_osd_sweep.sv:171
+     - imb_osd_sweep.sv:164
      - data
      - a sweep solution beaten by another stays a best solution
      - killed, ``replay_osd_sliding``

@@ -48,49 +48,44 @@ module imb_osd
     OSD_DRAIN
   } osd_state_e;
 
-  osd_state_e                                          state_q;
-  osd_state_e                                          state_d;
-  logic             [      PHASE_W-1:0]                phase_left_q;
-  logic             [      PHASE_W-1:0]                phase_left_d;
-  logic             [GROUP_INDEX_W-1:0]                group_q;
-  logic                                                phase_last;
+  osd_state_e                           state_q;
+  osd_state_e                           state_d;
+  logic             [      PHASE_W-1:0] phase_left_q;
+  logic             [      PHASE_W-1:0] phase_left_d;
+  logic             [GROUP_INDEX_W-1:0] group_q;
+  logic                                 phase_last;
 
   // job fields
-  logic             [      OSD_K_W-1:0]                k_q;
-  logic             [  GROUP_INDEX_W:0]                groups_q;
-  logic             [  OSD_ORDER_W-1:0]                order_q;
-  logic             [   OSD_GROUPS-1:0]                first_q;
-  logic             [   OSD_GROUPS-1:0]                start_first;
-  logic             [  GROUP_INDEX_W:0]                start_groups;
+  logic             [      OSD_K_W-1:0] k_q;
+  logic             [  GROUP_INDEX_W:0] groups_q;
+  logic             [  OSD_ORDER_W-1:0] order_q;
+  logic             [   OSD_GROUPS-1:0] first_q;
+  logic             [   OSD_GROUPS-1:0] start_first;
+  logic             [  GROUP_INDEX_W:0] start_groups;
 
   // stage controls
-  logic             [   OSD_GROUPS-1:0]                group_select;
-  logic             [   OSD_GROUPS-1:0]                osd_build_load;
-  logic             [   OSD_GROUPS-1:0]                osd_build_fetch;
-  logic             [   OSD_GROUPS-1:0]                osd_build_patch;
-  logic                                                osd_elim_step;
-  logic                                                osd_elim_finish;
-  logic                                                result_load;
+  logic             [   OSD_GROUPS-1:0] group_select;
+  logic             [   OSD_GROUPS-1:0] osd_build_load;
+  logic             [   OSD_GROUPS-1:0] osd_build_fetch;
+  logic             [   OSD_GROUPS-1:0] osd_build_patch;
+  logic                                 osd_elim_step;
+  logic                                 osd_elim_finish;
+  logic                                 result_load;
 
   // between the stages
-  osd_group_t                                          select_build_group;
-  logic             [   OSD_GROUPS-1:0]                build_elim_load;
-  logic             [    OSD_GROUP-1:0]                build_elim_valid;
-  window_syndrome_t [    OSD_GROUP-1:0]                build_elim_column;
-  logic             [        K_MAX-1:0][OSD_KEY_W-1:0] build_sweep_key;
-  logic             [        K_MAX-1:0][ LOGICALS-1:0] build_sweep_logical;
-  logic                                                elim_sweep_valid;
-  logic                                                elim_sweep_solved;
-  logic             [        K_MAX-1:0]                elim_sweep_x0;
-  logic             [OSD_ORDER_MAX-1:0][    K_MAX-1:0] elim_sweep_dep;
-  logic             [OSD_ORDER_MAX-1:0]                elim_sweep_dep_valid;
-  logic             [        K_MAX-1:0]                sweep_build_winner;
-  logic                                                sweep_osd_solved;
-  logic             [   OSD_COST_W-1:0]                sweep_osd_cost;
-  logic             [ CORRECTION_W-1:0]                sweep_osd_correction;
+  osd_group_t                           select_build_group;
+  logic             [   OSD_GROUPS-1:0] build_elim_load;
+  logic             [    OSD_GROUP-1:0] build_elim_valid;
+  window_syndrome_t [    OSD_GROUP-1:0] build_elim_column;
+  osd_record_t      [        K_MAX-1:0] build_sweep_record;
+  osd_elim_result_t                     elim_sweep_result;
+  logic             [        K_MAX-1:0] sweep_build_winner;
+  logic                                 sweep_osd_solved;
+  logic             [   OSD_COST_W-1:0] sweep_osd_cost;
+  logic             [ CORRECTION_W-1:0] sweep_osd_correction;
 
-  osd_result_t                                         result_q;
-  osd_event_t                                          event_q;
+  osd_result_t                          result_q;
+  osd_event_t                           event_q;
 
   // sequencer
   assign start_groups = (GROUP_INDEX_W + 1)'(((OSD_K_W + 1)'(core_osd_start_i.k) + (OSD_K_W + 1)'(OSD_GROUP - 1))
@@ -227,30 +222,25 @@ module imb_osd
       .build_elim_load_o    (build_elim_load),
       .build_elim_valid_o   (build_elim_valid),
       .build_elim_column_o  (build_elim_column),
-      .build_sweep_key_o    (build_sweep_key),
-      .build_sweep_logical_o(build_sweep_logical),
+      .build_sweep_record_o (build_sweep_record),
       .sweep_build_winner_i (sweep_build_winner),
       .build_osd_patch_o    (osd_core_patch_o)
   );
 
   imb_osd_elim u_elim (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .osd_elim_start_i      (core_osd_start_i.valid),
-      .osd_elim_abort_i      (core_osd_abort_i),
-      .osd_elim_first_i      (first_q),
-      .core_elim_residual_i  (core_osd_residual_i),
-      .build_elim_load_i     (build_elim_load),
-      .build_elim_valid_i    (build_elim_valid),
-      .build_elim_column_i   (build_elim_column),
-      .osd_elim_step_i       (osd_elim_step),
-      .osd_elim_finish_i     (osd_elim_finish),
-      .osd_elim_order_i      (order_q),
-      .elim_sweep_valid_o    (elim_sweep_valid),
-      .elim_sweep_solved_o   (elim_sweep_solved),
-      .elim_sweep_x0_o       (elim_sweep_x0),
-      .elim_sweep_dep_o      (elim_sweep_dep),
-      .elim_sweep_dep_valid_o(elim_sweep_dep_valid)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .osd_elim_start_i    (core_osd_start_i.valid),
+      .osd_elim_abort_i    (core_osd_abort_i),
+      .osd_elim_first_i    (first_q),
+      .core_elim_residual_i(core_osd_residual_i),
+      .build_elim_load_i   (build_elim_load),
+      .build_elim_valid_i  (build_elim_valid),
+      .build_elim_column_i (build_elim_column),
+      .osd_elim_step_i     (osd_elim_step),
+      .osd_elim_finish_i   (osd_elim_finish),
+      .osd_elim_order_i    (order_q),
+      .elim_sweep_result_o (elim_sweep_result)
   );
 
   imb_osd_sweep u_sweep (
@@ -258,13 +248,8 @@ module imb_osd
       .rst_ni                (rst_ni),
       .osd_sweep_start_i     (core_osd_start_i.valid),
       .osd_sweep_abort_i     (core_osd_abort_i),
-      .elim_sweep_valid_i    (elim_sweep_valid),
-      .elim_sweep_solved_i   (elim_sweep_solved),
-      .elim_sweep_x0_i       (elim_sweep_x0),
-      .elim_sweep_dep_i      (elim_sweep_dep),
-      .elim_sweep_dep_valid_i(elim_sweep_dep_valid),
-      .build_sweep_key_i     (build_sweep_key),
-      .build_sweep_logical_i (build_sweep_logical),
+      .elim_sweep_result_i   (elim_sweep_result),
+      .build_sweep_record_i  (build_sweep_record),
       .sweep_build_winner_o  (sweep_build_winner),
       .sweep_osd_solved_o    (sweep_osd_solved),
       .sweep_osd_cost_o      (sweep_osd_cost),

@@ -23,10 +23,9 @@ module imb_osd_build
     output window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_o,
 
     // records in list order
-    output logic             [K_MAX-1:0][OSD_KEY_W-1:0] build_sweep_key_o,
-    output logic             [K_MAX-1:0][ LOGICALS-1:0] build_sweep_logical_o,
-    input  logic             [K_MAX-1:0]                sweep_build_winner_i,
-    output window_syndrome_t                            build_osd_patch_o
+    output osd_record_t      [K_MAX-1:0] build_sweep_record_o,
+    input  logic             [K_MAX-1:0] sweep_build_winner_i,
+    output window_syndrome_t             build_osd_patch_o
 );
 
   localparam int unsigned COLS = 1 << COL_W;
@@ -137,8 +136,8 @@ module imb_osd_build
 
   always_comb begin
     for (int unsigned position = 0; position < K_MAX; position++) begin
-      build_sweep_key_o[position] = record_q[position].key;
-      build_sweep_logical_o[position] = record_q[position].logical;
+      build_sweep_record_o[position].key = record_q[position].key;
+      build_sweep_record_o[position].logical = record_q[position].logical;
     end
   end
 

@@ -15,14 +15,10 @@ module imb_osd_elim
     input window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_i,
 
     // one candidate a step, then the result
-    input  logic                                osd_elim_step_i,
-    input  logic                                osd_elim_finish_i,
-    input  logic [  OSD_ORDER_W-1:0]            osd_elim_order_i,
-    output logic                                elim_sweep_valid_o,
-    output logic                                elim_sweep_solved_o,
-    output logic [        K_MAX-1:0]            elim_sweep_x0_o,
-    output logic [OSD_ORDER_MAX-1:0][K_MAX-1:0] elim_sweep_dep_o,
-    output logic [OSD_ORDER_MAX-1:0]            elim_sweep_dep_valid_o
+    input  logic                               osd_elim_step_i,
+    input  logic                               osd_elim_finish_i,
+    input  logic             [OSD_ORDER_W-1:0] osd_elim_order_i,
+    output osd_elim_result_t                   elim_sweep_result_o
 );
 
   localparam int unsigned DEP_COUNT_W = $clog2(OSD_ORDER_MAX + 1);
@@ -235,10 +231,10 @@ module imb_osd_elim
     end
   end
 
-  assign elim_sweep_valid_o = result_valid_q;
-  assign elim_sweep_solved_o = solved_q;
-  assign elim_sweep_x0_o = residual_combination_q;
-  assign elim_sweep_dep_o = dep_q;
-  assign elim_sweep_dep_valid_o = dep_valid_q;
+  assign elim_sweep_result_o.valid = result_valid_q;
+  assign elim_sweep_result_o.solved = solved_q;
+  assign elim_sweep_result_o.x0 = residual_combination_q;
+  assign elim_sweep_result_o.dep = dep_q;
+  assign elim_sweep_result_o.dep_valid = dep_valid_q;
 
 endmodule

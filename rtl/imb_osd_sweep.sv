@@ -7,16 +7,9 @@ module imb_osd_sweep
     input logic osd_sweep_start_i,
     input logic osd_sweep_abort_i,
 
-    // elimination result, held until the next start
-    input logic                                elim_sweep_valid_i,
-    input logic                                elim_sweep_solved_i,
-    input logic [        K_MAX-1:0]            elim_sweep_x0_i,
-    input logic [OSD_ORDER_MAX-1:0][K_MAX-1:0] elim_sweep_dep_i,
-    input logic [OSD_ORDER_MAX-1:0]            elim_sweep_dep_valid_i,
-
-    // records in list order
-    input logic [K_MAX-1:0][OSD_KEY_W-1:0] build_sweep_key_i,
-    input logic [K_MAX-1:0][ LOGICALS-1:0] build_sweep_logical_i,
+    // elimination result and the records in list order
+    input osd_elim_result_t             elim_sweep_result_i,
+    input osd_record_t      [K_MAX-1:0] build_sweep_record_i,
 
     // winner, then its logical parity one cycle later
     output logic [       K_MAX-1:0] sweep_build_winner_o,
@@ -89,16 +82,16 @@ module imb_osd_sweep
   logic      [ CORRECTION_W-1:0]                                correction_s4_q;
 
   always_comb begin
-    solution[0] = elim_sweep_x0_i;
+    solution[0] = elim_sweep_result_i.x0;
     solution_valid[0] = 1'b1;
     for (int unsigned a = 0; a < OSD_ORDER_MAX; a++) begin
-      solution[1+a] = elim_sweep_x0_i ^ elim_sweep_dep_i[a];
-      solution_valid[1+a] = elim_sweep_dep_valid_i[a];
+      solution[1+a] = elim_sweep_result_i.x0 ^ elim_sweep_result_i.dep[a];
+      solution_valid[1+a] = elim_sweep_result_i.dep_valid[a];
     end
     for (int unsigned pair = 0; pair < PAIRS; pair++) begin
-      solution[1+OSD_ORDER_MAX+pair] = elim_sweep_x0_i ^ elim_sweep_dep_i[pair_first(pair)] ^
-          elim_sweep_dep_i[pair_second(pair)];
-      solution_valid[1+OSD_ORDER_MAX+pair] = elim_sweep_dep_valid_i[pair_second(pair)];
+      solution[1+OSD_ORDER_MAX+pair] = elim_sweep_result_i.x0 ^
+          elim_sweep_result_i.dep[pair_first(pair)] ^ elim_sweep_result_i.dep[pair_second(pair)];
+      solution_valid[1+OSD_ORDER_MAX+pair] = elim_sweep_result_i.dep_valid[pair_second(pair)];
     end
   end
 
@@ -111,7 +104,7 @@ module imb_osd_sweep
           if (group * OSD_GROUP + offset < K_MAX) begin
             if (solution[index][group*OSD_GROUP+offset]) begin
               partial_s1[index][group] = partial_s1[index][group]
-                  + PARTIAL_W'(build_sweep_key_i[group*OSD_GROUP+offset]);
+                  + PARTIAL_W'(build_sweep_record_i[group*OSD_GROUP+offset].key);
             end
           end
         end
@@ -122,13 +115,13 @@ module imb_osd_sweep
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       solution_valid_s1_q <= '0;
-    end else if (elim_sweep_valid_i) begin
+    end else if (elim_sweep_result_i.valid) begin
       solution_valid_s1_q <= solution_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (elim_sweep_valid_i) begin
+    if (elim_sweep_result_i.valid) begin
       partial_s1_q <= partial_s1;
     end
   end
@@ -188,8 +181,8 @@ module imb_osd_sweep
 
   always_ff @(posedge clk_i) begin
     if (sweep_s2_valid_q) begin
-      winner_s3_q <= elim_sweep_solved_i ? best_solution_s2 : '0;
-      cost_s3_q   <= elim_sweep_solved_i ? best_cost_s2 : '0;
+      winner_s3_q <= elim_sweep_result_i.solved ? best_solution_s2 : '0;
+      cost_s3_q   <= elim_sweep_result_i.solved ? best_cost_s2 : '0;
     end
   end
 
@@ -198,7 +191,7 @@ module imb_osd_sweep
     correction_s4 = '0;
     for (int unsigned position = 0; position < K_MAX; position++) begin
       if (winner_s3_q[position]) begin
-        correction_s4 = correction_s4 ^ build_sweep_logical_i[position];
+        correction_s4 = correction_s4 ^ build_sweep_record_i[position].logical;
       end
     end
   end
@@ -222,11 +215,11 @@ module imb_osd_sweep
       sweep_s3_valid_q <= 1'b0;
       solved_s3_q <= 1'b0;
     end else begin
-      sweep_s1_valid_q <= elim_sweep_valid_i;
+      sweep_s1_valid_q <= elim_sweep_result_i.valid;
       sweep_s2_valid_q <= sweep_s1_valid_q;
       sweep_s3_valid_q <= sweep_s2_valid_q;
       if (sweep_s2_valid_q) begin
-        solved_s3_q <= elim_sweep_solved_i;
+        solved_s3_q <= elim_sweep_result_i.solved;
       end
     end
   end

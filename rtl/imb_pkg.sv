@@ -399,6 +399,21 @@ package imb_pkg;
     logic [CORRECTION_W-1:0] correction;
   } osd_result_t;
 
+  // elimination result for the sweep, held until the next start
+  typedef struct packed {
+    logic valid;
+    logic solved;
+    logic [K_MAX-1:0] x0;
+    logic [OSD_ORDER_MAX-1:0][K_MAX-1:0] dep;
+    logic [OSD_ORDER_MAX-1:0] dep_valid;
+  } osd_elim_result_t;
+
+  // record of one list position, from the column builder to the sweep
+  typedef struct packed {
+    logic [OSD_KEY_W-1:0] key;
+    logic [LOGICALS-1:0]  logical;
+  } osd_record_t;
+
   // one candidate in list order, logical bits already limited to the column mask
   typedef struct packed {
     logic [COL_W-1:0] col;

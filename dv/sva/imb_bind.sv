@@ -80,5 +80,7 @@ bind imb_osd imb_osd_sva u_osd_sva (
   .elim_current_combination   (u_elim.current_combination),
   .elim_residual_q            (u_elim.residual_q),
   .elim_residual_combination_q(u_elim.residual_combination_q),
-  .elim_pivot_check           (u_elim.pivot_check)
+  .elim_pivot_check           (u_elim.pivot_check),
+  .elim_sweep_valid           (elim_sweep_result.valid),
+  .elim_sweep_solved          (elim_sweep_result.solved)
 );
