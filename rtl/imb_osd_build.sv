@@ -23,10 +23,9 @@ module imb_osd_build
     output window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_o,
 
     // records in list order
-    output logic             [K_MAX-1:0][OSD_KEY_W-1:0] build_sweep_key_o,
-    output logic             [K_MAX-1:0][ LOGICALS-1:0] build_sweep_logical_o,
-    input  logic             [K_MAX-1:0]                sweep_build_winner_i,
-    output window_syndrome_t                            build_osd_patch_o
+    output osd_record_t      [K_MAX-1:0] build_sweep_record_o,
+    input  logic             [K_MAX-1:0] sweep_build_winner_i,
+    output window_syndrome_t             build_osd_patch_o
 );
 
   localparam int unsigned COLS = 1 << COL_W;
@@ -94,12 +93,20 @@ module imb_osd_build
   end
 
   // group register
-  always_ff @(posedge clk_i) begin
-    if (select_build_group_i.valid) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_s1_q <= '0;
+    end else if (select_build_group_i.valid) begin
       cand_valid_s1_q <= select_build_group_i.cand_valid;
-      cand_s1_q <= select_build_group_i.cand;
     end else if (fetch) begin
       cand_valid_s1_q <= fetch_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select_build_group_i.valid) begin
+      cand_s1_q <= select_build_group_i.cand;
+    end else if (fetch) begin
       cand_s1_q <= fetch_cand;
     end
   end
@@ -129,8 +136,8 @@ module imb_osd_build
 
   always_comb begin
     for (int unsigned position = 0; position < K_MAX; position++) begin
-      build_sweep_key_o[position] = record_q[position].key;
-      build_sweep_logical_o[position] = record_q[position].logical;
+      build_sweep_record_o[position].key = record_q[position].key;
+      build_sweep_record_o[position].logical = record_q[position].logical;
     end
   end
 

@@ -124,7 +124,7 @@ package imb_pkg;
   localparam logic [NORM_W-1:0] NORM_RESET = NORM_W'(14);
   localparam logic [ITER_W-1:0] ITER_CAP_RESET = ITER_W'(ITER_CAP_MAX);
   localparam logic [CYCLES_W-1:0] DEADLINE_RESET = CYCLES_W'(432);
-  localparam logic [OSD_K_W-1:0] OSD_K_RESET = OSD_K_W'(32);
+  localparam logic [OSD_K_W-1:0] OSD_K_RESET = OSD_K_W'((K_MAX < 32) ? K_MAX : 32);
   localparam logic [OSD_ORDER_W-1:0] OSD_ORDER_RESET = OSD_ORDER_W'(4);
   localparam logic [OSD_COST_W-1:0] OSD_COST_LIMIT_RESET = OSD_COST_W'(OSD_COST_MAX);
 
@@ -398,6 +398,21 @@ package imb_pkg;
     logic [OSD_COST_W-1:0] cost;
     logic [CORRECTION_W-1:0] correction;
   } osd_result_t;
+
+  // elimination result for the sweep, held until the next start
+  typedef struct packed {
+    logic valid;
+    logic solved;
+    logic [K_MAX-1:0] x0;
+    logic [OSD_ORDER_MAX-1:0][K_MAX-1:0] dep;
+    logic [OSD_ORDER_MAX-1:0] dep_valid;
+  } osd_elim_result_t;
+
+  // record of one list position, from the column builder to the sweep
+  typedef struct packed {
+    logic [OSD_KEY_W-1:0] key;
+    logic [LOGICALS-1:0]  logical;
+  } osd_record_t;
 
   // one candidate in list order, logical bits already limited to the column mask
   typedef struct packed {
