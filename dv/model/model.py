@@ -75,7 +75,8 @@ STAT_NAMES = ("decisions", "accepts", "converged", "frame_errors", "timeouts", "
 OSD_STAT_NAMES = ("osd_runs", "osd_solved", "osd_accepts")
 OSD_ORDER_MAX = 4
 OSD_COST_MAX = (1 << 13) - 1
-OSD_RESET = 0x0004_2000
+OSD_K_RESET = 32
+OSD_ORDER_RESET = 4
 OSD_LIMITS_RESET = 0x1FFF_0000
 
 
@@ -95,6 +96,14 @@ class Build:
         return {"mb": bits(self.mb_max), "nb": bits(self.nb_max), "z": bits(self.z_max)}
 
     @property
+    def osd_k_reset(self):
+        return min(OSD_K_RESET, self.k_max)
+
+    @property
+    def osd_reset(self):
+        return self.osd_k_reset << 8 | OSD_ORDER_RESET << 16
+
+    @property
     def col_mask(self):
         return (1 << (self.nb_max - 1).bit_length()) - 1
 
@@ -104,6 +113,7 @@ class Build:
 
 
 FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12, k_max=32)
+LAYOUT = Build(z_max=16, mb_max=8, nb_max=24, slots=12, k_max=16)
 SMALL = Build(z_max=4, mb_max=3, nb_max=6, slots=4, k_max=6)
 
 
@@ -126,8 +136,8 @@ class Bank:
     commit_mask: int = 0
     osd_enable: int = 0
     osd_accept: int = 0
-    osd_k: int = 32
-    osd_order: int = 4
+    osd_k: int = None
+    osd_order: int = OSD_ORDER_RESET
     osd_threshold: int = 0
     osd_cost_limit: int = OSD_COST_MAX
     outcome_map: list = field(default_factory=lambda: [1 << i for i in range(OUTCOME_W)])
@@ -137,6 +147,8 @@ class Bank:
 
     def __post_init__(self):
         rows, width = self.build.mb_max, self.build.slots
+        if self.osd_k is None:
+            self.osd_k = self.build.osd_k_reset
         if self.slots is None:
             self.slots = np.zeros((rows, width, 3), dtype=np.int64)
         if self.llr is None:

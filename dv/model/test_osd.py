@@ -198,10 +198,11 @@ def test_order_zero_takes_x0():
 
 
 def osd_block(k=6, order=4, accept=1, threshold=0, cost_limit=m.OSD_COST_MAX, cap=1):
-    """Small build with a code that rarely converges at a cap of 1."""
+    """Small build with a code that rarely converges at a cap of 1. K None keeps the reset value."""
     code = codes.small_codes()[1]
     block = m.Block(m.SMALL)
     bank = block.shadow
+    k = bank.osd_k if k is None else k
     bank.mb, bank.nb, bank.z, bank.rounds, bank.bpr = code.mb, code.nb, code.z, 1, code.mb
     bank.iter_cap, bank.logicals, bank.norm = cap, len(code.logicals), 12
     bank.check_mask = 0
@@ -283,6 +284,18 @@ def test_accept_rule(case):
     assert (word >> 57) & 1 and (word >> 8) & 1 == accepted
 
 
+def test_enable_alone_after_reset():
+    block, code = osd_block(k=None, accept=0)
+    assert block.banks[block.active].osd_k == m.SMALL.k_max and block.commit_error == 0
+    syndromes, result, batch = find_frames(code, 1)
+    frames = np.flatnonzero(batch.ran)[:12]
+    assert batch.solved[frames].any() and not batch.solved[frames].all()
+    for tag, index in enumerate(frames):
+        word = send(block, code, syndromes[index], tag)[0]
+        assert (word >> 57) & 1 == batch.solved[index] and not (word >> 8) & 1
+        assert (word >> 25) & 0xFFFF == batch.correction[index]
+
+
 def test_disabled_keeps_earlier_decisions():
     code = codes.small_codes()[1]
     syndromes, result, batch = find_frames(code, 1)
@@ -314,6 +327,18 @@ def test_registers_and_rule_9():
                                       (0, 0, 7, 0), (0, 63, 0, 0)]:
         bank.osd_enable, bank.osd_k, bank.osd_order = enable, k, order
         assert (bank.validate() >> m.CERR_OSD) & 1 == refused
+
+
+def test_reset_k_per_build():
+    for build, k, word in ((m.FULL, 32, 0x0004_2000), (m.LAYOUT, 16, 0x0004_1000), (m.SMALL, 6, 0x0004_0600)):
+        assert build.k_max == k and build.osd_k_reset == k
+        block = m.Block(build)
+        assert block.apb_read(m.REG_OSD) == (word, 0)
+        assert [bank.osd_k for bank in block.banks] == [k, k]
+
+        # the enable alone, K left at reset
+        assert block.apb_write(m.REG_OSD, word | 1) == 0
+        assert not (block.shadow.validate() >> m.CERR_OSD) & 1
 
 
 def test_carry_patch():
