@@ -12,7 +12,7 @@ import model as m
 BIG_DEADLINE = 0xFFF
 SETTLE_CYCLES = 4000
 FLUSH_PAUSE = 1000
-OSD_DEFAULTS = {"enable": 0, "accept": 0, "k": 32, "order": 4, "threshold": 0, "cost_limit": m.OSD_COST_MAX}
+OSD_DEFAULTS = {"enable": 0, "accept": 0, "order": m.OSD_ORDER_RESET, "threshold": 0, "cost_limit": m.OSD_COST_MAX}
 
 
 class Session:
@@ -153,8 +153,9 @@ class Session:
             self.write(m.REG_COMMIT_MASK, commit_mask)
 
     def program_osd(self, osd):
-        """osd is None for the reset values, or a dict of enable, accept, k, order, threshold and cost_limit."""
-        osd = dict(OSD_DEFAULTS, **(osd or {}))
+        """osd is None for the reset values, or a dict of enable, accept, k, order, threshold and cost_limit.
+        A missing K takes the reset value of the build."""
+        osd = {**OSD_DEFAULTS, "k": self.build.osd_k_reset, **(osd or {})}
         word = osd["enable"] | osd["accept"] << 1 | osd["k"] << 8 | osd["order"] << 16
         limits = osd["threshold"] | osd["cost_limit"] << 16
         if self.block.read_config(m.REG_OSD) != word:
@@ -1830,6 +1831,56 @@ def test_osd_strobes(rng):
     return s
 
 
+def test_osd_k_reset(rng):
+    s = start("osd_k_reset", m.SMALL)
+    code = codes.small_codes()[2]
+    code.check_limits(mb_max=3, nb_max=6, z_max=4, slots=4)
+    k = m.SMALL.osd_k_reset
+    assert k == m.SMALL.k_max
+    priors = rng.integers(2, 12, size=(code.nb, code.z))
+    detectors, _ = error_syndromes(code, 0.15, 600, rng)
+    result = decode_batch(code, priors, detectors, cap=2)
+    batches = {size: m.decoder.post_process(code.rows, code.nb, code.z, result, detectors, code.logicals, size, 4)
+               for size in (k - 1, k, k + 1)}
+    below, at, above = batches[k - 1], batches[k], batches[k + 1]
+
+    def differs(f, other):
+        return (other.solved[f], other.cost[f], other.correction[f]) != (at.solved[f], at.cost[f], at.correction[f])
+
+    ran = np.flatnonzero(at.ran)
+    frames = (pick([f for f in ran if at.solved[f] and not below.solved[f]], 3)
+              + pick([f for f in ran if above.solved[f] and not at.solved[f]], 2)
+              + pick([f for f in ran if at.solved[f] and above.solved[f] and differs(f, above)], 1)
+              + pick(np.flatnonzero(result.converged & (result.iterations > 0)), 1))
+    assert all(differs(f, below) or differs(f, above) for f in frames[:-1])
+
+    s.note(f"CFG_OSD at its reset value except for the enable, written alone: K {k} (K_MAX) passes rule 9")
+    s.program(code, priors, cap=2, threshold=0, commit=False)
+    assert s.block.read_config(m.REG_OSD) == m.SMALL.osd_reset
+    s.write_strobed(m.REG_OSD, 0x01, 0x1)
+    s.commit()
+    assert s.block.commit_error == 0
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_STATUS, 0x7)
+    s.read(m.REG_IRQ_STATUS, 0x3)
+    s.read(m.REG_OSD)
+    s.write(m.REG_IRQ_STATUS, 0x3)
+    s.enable()
+    s.note(f"solved at K {k} and failed at K {k - 1}, failed at K {k} and solved at K {k + 1}, "
+           f"a different winner at K {k + 1}, and a converged frame")
+    osd_jobs(s, code, detectors, frames, at.correction)
+    s.snapshot_osd()
+
+    s.note("the accept enable set by a second byte write")
+    s.write_strobed(m.REG_OSD, 0x03, 0x1)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_OSD)
+    osd_jobs(s, code, detectors, frames, at.correction)
+    s.snapshot_osd()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -1874,6 +1925,7 @@ TESTS = {
     "osd_shadow": test_osd_shadow,
     "osd_stats": test_osd_stats,
     "osd_strobes": test_osd_strobes,
+    "osd_k_reset": test_osd_k_reset,
 }
 
 
