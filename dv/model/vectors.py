@@ -1840,19 +1840,23 @@ def test_osd_k_reset(rng):
     priors = rng.integers(2, 12, size=(code.nb, code.z))
     detectors, _ = error_syndromes(code, 0.15, 600, rng)
     result = decode_batch(code, priors, detectors, cap=2)
+    columns = code.nb * code.z
     batches = {size: m.decoder.post_process(code.rows, code.nb, code.z, result, detectors, code.logicals, size, 4)
-               for size in (k - 1, k, k + 1)}
-    below, at, above = batches[k - 1], batches[k], batches[k + 1]
+               for size in range(k - 1, columns + 1)}
+    below, at = batches[k - 1], batches[k]
 
-    def differs(f, other):
-        return (other.solved[f], other.cost[f], other.correction[f]) != (at.solved[f], at.cost[f], at.correction[f])
+    def outcome(batch, f):
+        return batch.solved[f], batch.cost[f], batch.correction[f]
 
-    ran = np.flatnonzero(at.ran)
-    frames = (pick([f for f in ran if at.solved[f] and not below.solved[f]], 3)
-              + pick([f for f in ran if above.solved[f] and not at.solved[f]], 2)
-              + pick([f for f in ran if at.solved[f] and above.solved[f] and differs(f, above)], 1)
+    # The event-driven simulator replays this file on the full build, where K resets to 32. The frames therefore
+    # decode alike for every K from K_MAX up to the active columns, and reads leave the K field out. In the reduced
+    # build rule 9 bounds K from above and the frames solved only from K 6 on bound it from below.
+    ran = [f for f in np.flatnonzero(at.ran)
+           if all(outcome(batches[size], f) == outcome(at, f) for size in range(k + 1, columns + 1))]
+    frames = (pick([f for f in ran if at.solved[f] and not below.solved[f]], 4)
+              + pick([f for f in ran if at.solved[f] and below.solved[f] and outcome(below, f) != outcome(at, f)], 1)
               + pick(np.flatnonzero(result.converged & (result.iterations > 0)), 1))
-    assert all(differs(f, below) or differs(f, above) for f in frames[:-1])
+    without_k = 0xFFFFFFFF & ~(0x3F << 8)
 
     s.note(f"CFG_OSD at its reset value except for the enable, written alone: K {k} (K_MAX) passes rule 9")
     s.program(code, priors, cap=2, threshold=0, commit=False)
@@ -1863,11 +1867,10 @@ def test_osd_k_reset(rng):
     s.read(m.REG_COMMIT_ERROR)
     s.read(m.REG_STATUS, 0x7)
     s.read(m.REG_IRQ_STATUS, 0x3)
-    s.read(m.REG_OSD)
+    s.read(m.REG_OSD, without_k)
     s.write(m.REG_IRQ_STATUS, 0x3)
     s.enable()
-    s.note(f"solved at K {k} and failed at K {k - 1}, failed at K {k} and solved at K {k + 1}, "
-           f"a different winner at K {k + 1}, and a converged frame")
+    s.note(f"solved from K {k} on, a different winner at K {k - 1}, and a converged frame")
     osd_jobs(s, code, detectors, frames, at.correction)
     s.snapshot_osd()
 
@@ -1875,7 +1878,7 @@ def test_osd_k_reset(rng):
     s.write_strobed(m.REG_OSD, 0x03, 0x1)
     s.commit()
     s.read(m.REG_COMMIT_ERROR)
-    s.read(m.REG_OSD)
+    s.read(m.REG_OSD, without_k)
     osd_jobs(s, code, detectors, frames, at.correction)
     s.snapshot_osd()
     return s
