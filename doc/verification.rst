@@ -417,8 +417,9 @@ own.
        of the OSD registers (``regs``), shadow writes, refused commits, snapshot and strobed writes of the OSD
        registers (``shadow``, ``stats``, ``strobes``, below), the frames of the gate-level replay at K 16 (``layout``),
        and in the reduced build a commit after reset that writes only the OSD enable byte, so that K keeps its reset
-       value of K_MAX = 6, followed by OSD frames whose result at K 6 differs from that at K 5 or K 7, with the OSD
-       accept enable clear and then set (``k_reset``)
+       value of K_MAX = 6, followed by OSD frames that K 5 fails or solves differently, with the OSD accept enable
+       clear and then set (``k_reset``). Those frames decode alike at every larger K, so the replay also holds on the
+       full build, where K resets to 32
    * - ``sliding_latency``
      - full size, BPR 1, W 8, C 6, cap 32, one beat every 64 cycles, non-converging attempts of one to six windows:
        every decision within 448 cycles and within J(b) of the attempt's last beat, and the iteration length from
