@@ -75,6 +75,8 @@ STAT_NAMES = ("decisions", "accepts", "converged", "frame_errors", "timeouts", "
 OSD_STAT_NAMES = ("osd_runs", "osd_solved", "osd_accepts")
 OSD_ORDER_MAX = 4
 OSD_COST_MAX = (1 << 13) - 1
+OSD_K_RESET = 32
+OSD_ORDER_RESET = 4
 OSD_LIMITS_RESET = 0x1FFF_0000
 
 
@@ -95,7 +97,11 @@ class Build:
 
     @property
     def osd_k_reset(self):
-        return min(32, self.k_max)
+        return min(OSD_K_RESET, self.k_max)
+
+    @property
+    def osd_reset(self):
+        return self.osd_k_reset << 8 | OSD_ORDER_RESET << 16
 
     @property
     def col_mask(self):
@@ -107,6 +113,7 @@ class Build:
 
 
 FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12, k_max=32)
+LAYOUT = Build(z_max=16, mb_max=8, nb_max=24, slots=12, k_max=16)
 SMALL = Build(z_max=4, mb_max=3, nb_max=6, slots=4, k_max=6)
 
 
@@ -130,7 +137,7 @@ class Bank:
     osd_enable: int = 0
     osd_accept: int = 0
     osd_k: int = None
-    osd_order: int = 4
+    osd_order: int = OSD_ORDER_RESET
     osd_threshold: int = 0
     osd_cost_limit: int = OSD_COST_MAX
     outcome_map: list = field(default_factory=lambda: [1 << i for i in range(OUTCOME_W)])
