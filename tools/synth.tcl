@@ -177,6 +177,13 @@ foreach {kind from to} $groups {
   set ideal($kind) [list $start $end $slack]
 }
 
+# the latest register-to-register endpoints at an ideal clock, one line each
+set ends_file [file join $folder timing_ends.rpt]
+report_checks -from $register_starts -to $register_ends -format end -group_count 40 > $ends_file
+if {![file exists $ends_file] || [file size $ends_file] == 0} {
+  fail "the endpoint report is empty"
+}
+
 # outputs whose fan-in reaches an input port in the same cycle
 set crossing {}
 foreach port $outputs {
