@@ -30,7 +30,7 @@ module imb_osd
 );
 
   // phase lengths, with a drain that pads the pass to OSD_FIXED_CYCLES + NB + K + 2Q
-  localparam int unsigned SELECT_CYCLES = 6;
+  localparam int unsigned SELECT_CYCLES = 7;
   localparam int unsigned SWEEP_CYCLES = 3;
   localparam int unsigned DRAIN_CYCLES = OSD_FIXED_CYCLES - 2 - SELECT_CYCLES - SWEEP_CYCLES;
   localparam int unsigned PHASE_W = OSD_K_W;

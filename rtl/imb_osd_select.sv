@@ -30,11 +30,13 @@ module imb_osd_select
   localparam int unsigned ISSUE_W = OSD_K_W - 2;
   localparam int unsigned AGE_W = NB_W + 3;
   localparam int unsigned COLS = 1 << COL_W;
+  // compaction steps before and after the s3 register
+  localparam int unsigned EARLY_STEPS = LANE_W / 2;
+  localparam int unsigned LATE_STEPS = LANE_W - EARLY_STEPS;
   // positions are ready after the last buffer write, groups follow one cycle later
   localparam int unsigned RANK_AGE = 4;
   localparam int unsigned ISSUE_AGE = 5;
 
-  typedef logic [OSD_KEY_W-1:0] key_t;
   typedef logic [Z_W-1:0] lane_count_t;
   typedef lane_count_t [Z_MAX-1:0] lane_prefix_t;
 
@@ -42,17 +44,25 @@ module imb_osd_select
     logic valid;
     logic [LANE_W-1:0] skip;
     logic [LANE_W-1:0] lane;
-    key_t key;
+    osd_key_t key;
     logic [LOGICALS-1:0] logical;
   } moving_t;
 
   typedef struct packed {
+    logic valid;
+    logic [LATE_STEPS-1:0] skip;
     logic [LANE_W-1:0] lane;
-    key_t key;
+    osd_key_t key;
+    logic [LOGICALS-1:0] logical;
+  } late_t;
+
+  typedef struct packed {
+    logic [LANE_W-1:0] lane;
+    osd_key_t key;
     logic [LOGICALS-1:0] logical;
   } packed_t;
 
-  function automatic key_t key_of(input post_t value);
+  function automatic osd_key_t key_of(input post_t value);
     return value[POST_W-1] ? OSD_KEY_W'(-value) : OSD_KEY_W'(value);
   endfunction
 
@@ -99,28 +109,28 @@ module imb_osd_select
   lane_mask_t                                   pass_lanes_q;
   logic         [THRESHOLD_W-1:0]               threshold_q;
   logic         [    OSD_K_W-1:0]               ties_left_q;
-  logic         [THRESHOLD_W-1:0]               threshold_key;
-  logic         [    OSD_K_W-1:0]               threshold_ties;
+  osd_threshold_t                               threshold;
   logic                                         walk_issue;
   logic         [      COL_W-1:0]               walk_col;
 
   // s1: keys and lane selection
   logic                                         walk_s1_valid_q;
   logic         [      COL_W-1:0]               walk_col_s1_q;
-  key_t         [      Z_MAX-1:0]               key_s1_q;
+  osd_word_keys_t                               key_s1_q;
   lane_mask_t                                   below_s1;
   lane_mask_t                                   tie_s1;
   lane_mask_t                                   select_s1;
   lane_prefix_t                                 tie_prefix_s1;
   logic                                         tap_s1_valid;
+  logic                                         tap_s2_valid;
   lane_mask_t                                   fresh_s1;
   logic         [    OSD_K_W-1:0]               ties_taken_s1;
 
-  // s2: compaction
+  // s2: compaction, first steps
   logic                                         walk_s2_valid_q;
   logic         [      COL_W-1:0]               walk_col_s2_q;
   lane_mask_t                                   select_s2_q;
-  key_t         [      Z_MAX-1:0]               key_s2_q;
+  osd_word_keys_t                               key_s2_q;
   logic         [      Z_MAX-1:0][LOGICALS-1:0] logical_s2;
   lane_prefix_t                                 skip_prefix_s2;
   moving_t      [      Z_MAX-1:0]               moving_s2;
@@ -129,19 +139,17 @@ module imb_osd_select
   lane_count_t                                  taken_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // s3: append to the buffer
+  // s3: last compaction steps, append to the buffer
   logic                                         walk_s3_valid_q;
   logic         [      COL_W-1:0]               walk_col_s3_q;
-  packed_t      [    COMPACT-1:0]               packed_s3_q;
+  late_t        [      Z_MAX-1:0]               late_s3_q;
+  packed_t      [    COMPACT-1:0]               packed_s3;
   logic         [OSD_COUNT_W-1:0]               taken_s3_q;
   packed_t      [      K_MAX-1:0]               shifted_s3;
   logic         [      K_MAX-1:0]               write_s3;
   logic         [OSD_COUNT_W-1:0]               base_s3;
-  logic                                         tap_s3_valid;
-  logic         [OSD_COUNT_W-1:0]               kept_s3;
-  logic         [OSD_COUNT_W-1:0]               total_s3;
-  key_t         [      K_MAX-1:0]               kept_keys_s3;
-  key_t         [      K_MAX-1:0]               store_keys;
+  osd_store_update_t                            update_s3;
+  osd_key_store_t                               store;
 
   // buffer, positions and groups
   osd_cand_t    [      K_MAX-1:0]               record_q;
@@ -154,25 +162,21 @@ module imb_osd_select
   osd_group_t                                   group_q;
 
   imb_osd_threshold u_threshold (
-      .clk_i                          (clk_i),
-      .rst_ni                         (rst_ni),
-      .core_osd_tap_clear_i           (core_osd_tap_clear_i),
-      .core_osd_tap_valid_i           (core_osd_tap_valid_i),
-      .core_osd_lane_valid_i          (core_osd_lane_valid_i),
-      .select_threshold_key_s1_i      (key_s1_q),
-      .threshold_select_tap_s1_o      (tap_s1_valid),
-      .threshold_select_fresh_s1_o    (fresh_s1),
-      .select_threshold_key_s2_i      (key_s2_q),
-      .select_threshold_store_i       (store_keys),
-      .select_threshold_store_count_i (record_count_q),
-      .threshold_select_tap_s3_o      (tap_s3_valid),
-      .threshold_select_kept_s3_o     (kept_s3),
-      .threshold_select_total_s3_o    (total_s3),
-      .threshold_select_kept_keys_s3_o(kept_keys_s3),
-      .select_threshold_start_i       (osd_select_start_i.valid),
-      .select_threshold_k_i           (osd_select_start_i.k),
-      .threshold_select_key_o         (threshold_key),
-      .threshold_select_ties_o        (threshold_ties)
+      .clk_i                       (clk_i),
+      .rst_ni                      (rst_ni),
+      .core_osd_tap_clear_i        (core_osd_tap_clear_i),
+      .core_osd_tap_valid_i        (core_osd_tap_valid_i),
+      .core_osd_lane_valid_i       (core_osd_lane_valid_i),
+      .select_threshold_key_s1_i   (key_s1_q),
+      .threshold_select_tap_s1_o   (tap_s1_valid),
+      .threshold_select_fresh_s1_o (fresh_s1),
+      .threshold_select_tap_s2_o   (tap_s2_valid),
+      .select_threshold_key_s2_i   (key_s2_q),
+      .select_threshold_store_i    (store),
+      .threshold_select_update_s3_o(update_s3),
+      .select_threshold_start_i    (osd_select_start_i.valid),
+      .select_threshold_k_i        (osd_select_start_i.k),
+      .threshold_select_threshold_o(threshold)
   );
 
   // pass control
@@ -188,7 +192,7 @@ module imb_osd_select
       threshold_q <= '0;
     end else if (osd_select_start_i.valid) begin
       pass_busy_q <= 1'b1;
-      pass_age_q <= AGE_W'(1);
+      pass_age_q <= '0;
       pass_bank_q <= osd_select_start_i.bank;
       pass_nb_q <= osd_select_start_i.nb;
       pass_k_q <= osd_select_start_i.k;
@@ -200,15 +204,16 @@ module imb_osd_select
       pass_busy_q <= 1'b0;
     end else if (pass_busy_q) begin
       if (pass_age_q == AGE_W'(1)) begin
-        threshold_q <= threshold_key;
+        threshold_q <= threshold.key;
       end
       pass_busy_q <= !(issue_phase && (issue_q + 1'b1 >= issue_total));
       pass_age_q  <= pass_age_q + 1'b1;
     end
   end
 
-  // walk block-columns in cycles 1 to nb
-  assign walk_issue = pass_busy_q && (pass_age_q <= AGE_W'(pass_nb_q));
+  // Age 0 is the second cycle of the pass, in which the threshold search counts its bin. The key
+  // and ties follow at age 1, and the walk reads block-columns at ages 1 to nb.
+  assign walk_issue = pass_busy_q && (pass_age_q != '0) && (pass_age_q <= AGE_W'(pass_nb_q));
   assign walk_col = COL_W'(pass_age_q - 1'b1);
   assign select_post_col_o = walk_col;
 
@@ -235,21 +240,22 @@ module imb_osd_select
     end
   end
 
-  // pipeline data loads every cycle and is qualified by the stage valid bits, which saves an
-  // enable mux on each of these flops
+  // pipeline data, loaded by the words of the two walks only
   always_ff @(posedge clk_i) begin
-    walk_col_s1_q <= walk_col;
-    for (int lane = 0; lane < Z_MAX; lane++) begin
-      key_s1_q[lane] <=
-          key_of(core_osd_tap_valid_i ? core_osd_tap_word_i[lane] : post_select_word_i[lane]);
+    if (walk_issue || core_osd_tap_valid_i) begin
+      walk_col_s1_q <= walk_col;
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        key_s1_q.lane[lane] <=
+            key_of(core_osd_tap_valid_i ? core_osd_tap_word_i[lane] : post_select_word_i[lane]);
+      end
     end
   end
 
   // lanes below the threshold key, and ties in column order up to the admitted count
   always_comb begin
     for (int lane = 0; lane < Z_MAX; lane++) begin
-      below_s1[lane] = pass_lanes_q[lane] && ({1'b0, key_s1_q[lane]} < threshold_q);
-      tie_s1[lane]   = pass_lanes_q[lane] && ({1'b0, key_s1_q[lane]} == threshold_q);
+      below_s1[lane] = pass_lanes_q[lane] && ({1'b0, key_s1_q.lane[lane]} < threshold_q);
+      tie_s1[lane]   = pass_lanes_q[lane] && ({1'b0, key_s1_q.lane[lane]} == threshold_q);
     end
     tie_prefix_s1 = lane_prefix(tie_s1);
     for (int lane = 0; lane < Z_MAX; lane++) begin
@@ -267,16 +273,18 @@ module imb_osd_select
     if (!rst_ni) begin
       ties_left_q <= '0;
     end else if (pass_busy_q && (pass_age_q == AGE_W'(1))) begin
-      ties_left_q <= threshold_ties;
+      ties_left_q <= threshold.ties;
     end else if (walk_s1_valid_q) begin
       ties_left_q <= ties_left_q - ties_taken_s1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    walk_col_s2_q <= walk_col_s1_q;
-    select_s2_q <= tap_s1_valid ? fresh_s1 : select_s1;
-    key_s2_q <= key_s1_q;
+    if (walk_s1_valid_q || tap_s1_valid) begin
+      walk_col_s2_q <= walk_col_s1_q;
+      select_s2_q <= tap_s1_valid ? fresh_s1 : select_s1;
+      key_s2_q <= key_s1_q;
+    end
   end
 
   // The support row is requested one cycle after the posterior word, so it arrives with
@@ -292,6 +300,8 @@ module imb_osd_select
 
   // Compact the selected lanes, each moving down by the unselected lanes below it. A lane
   // that moves on leaves its data behind with the valid bit clear, so every step is a plain mux.
+  // The steps of the upper skip bits run after the s3 register, where the tapped words of the
+  // first walk still reach the key store in the same cycle.
   always_comb begin
     moving_t [Z_MAX-1:0] level;
     skip_prefix_s2 = lane_prefix(~select_s2_q);
@@ -300,10 +310,10 @@ module imb_osd_select
       level[lane].valid = select_s2_q[lane];
       level[lane].skip = LANE_W'(skip_prefix_s2[lane]);
       level[lane].lane = LANE_W'(lane);
-      level[lane].key = key_s2_q[lane];
+      level[lane].key = key_s2_q.lane[lane];
       level[lane].logical = logical_s2[lane];
     end
-    for (int stage = 0; stage < LANE_W; stage++) begin
+    for (int stage = 0; stage < EARLY_STEPS; stage++) begin
       moving_t [Z_MAX-1:0] next;
       for (int lane = 0; lane < Z_MAX; lane++) begin
         next[lane] = level[lane];
@@ -320,24 +330,53 @@ module imb_osd_select
   end
 
   always_ff @(posedge clk_i) begin
-    walk_col_s3_q <= walk_col_s2_q;
-    taken_s3_q <= OSD_COUNT_W'(taken_s2);
+    if (walk_s2_valid_q || tap_s2_valid) begin
+      walk_col_s3_q <= walk_col_s2_q;
+      taken_s3_q <= OSD_COUNT_W'(taken_s2);
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        late_s3_q[lane].valid <= moving_s2[lane].valid;
+        late_s3_q[lane].skip <= moving_s2[lane].skip[LANE_W-1:EARLY_STEPS];
+        late_s3_q[lane].lane <= moving_s2[lane].lane;
+        late_s3_q[lane].key <= moving_s2[lane].key;
+        late_s3_q[lane].logical <= moving_s2[lane].logical;
+      end
+    end
+  end
+
+  always_comb begin
+    late_t [Z_MAX-1:0] level;
+    level = late_s3_q;
+    for (int stage = 0; stage < LATE_STEPS; stage++) begin
+      late_t [Z_MAX-1:0] next;
+      int step;
+      step = 1 << (EARLY_STEPS + stage);
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        next[lane] = level[lane];
+        next[lane].valid = level[lane].valid && !level[lane].skip[stage];
+        if (lane + step < Z_MAX) begin
+          if (level[lane+step].valid && level[lane+step].skip[stage]) begin
+            next[lane] = level[lane+step];
+          end
+        end
+      end
+      level = next;
+    end
     for (int slot = 0; slot < COMPACT; slot++) begin
-      packed_s3_q[slot].lane <= moving_s2[slot].lane;
-      packed_s3_q[slot].key <= moving_s2[slot].key;
-      packed_s3_q[slot].logical <= moving_s2[slot].logical;
+      packed_s3[slot].lane = level[slot].lane;
+      packed_s3[slot].key = level[slot].key;
+      packed_s3[slot].logical = level[slot].logical;
     end
   end
 
   // shift the packed records up to the first free slot; slots below it keep stale data and
   // are not written
-  assign base_s3 = tap_s3_valid ? kept_s3 : record_count_q;
+  assign base_s3 = update_s3.valid ? update_s3.kept : record_count_q;
 
   always_comb begin
     packed_t [K_MAX-1:0] level;
     level = '0;
     for (int slot = 0; slot < COMPACT; slot++) begin
-      level[slot] = packed_s3_q[slot];
+      level[slot] = packed_s3[slot];
     end
     for (int stage = 0; stage < OSD_COUNT_W; stage++) begin
       if (base_s3[stage]) begin
@@ -348,7 +387,7 @@ module imb_osd_select
     end
     shifted_s3 = level;
     for (int slot = 0; slot < K_MAX; slot++) begin
-      write_s3[slot] = (walk_s3_valid_q || tap_s3_valid)
+      write_s3[slot] = (walk_s3_valid_q || update_s3.valid)
                        && ((OSD_COUNT_W + 1)'(slot) >= (OSD_COUNT_W + 1)'(base_s3))
                        && ((OSD_COUNT_W + 1)'(slot)
                            < (OSD_COUNT_W + 1)'(base_s3) + (OSD_COUNT_W + 1)'(taken_s3_q));
@@ -356,14 +395,14 @@ module imb_osd_select
   end
 
   // Between passes the buffer holds the key store of the first walk. The threshold search
-  // reads it in cycle 1, so the pass empties the buffer in cycle 2.
+  // reads it at age 0, and the pass empties the buffer at age 2, before the first record.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_count_q <= '0;
     end else if (core_osd_tap_clear_i) begin
       record_count_q <= '0;
-    end else if (tap_s3_valid) begin
-      record_count_q <= total_s3;
+    end else if (update_s3.valid) begin
+      record_count_q <= update_s3.total;
     end else if (pass_busy_q && (pass_age_q == AGE_W'(2))) begin
       record_count_q <= '0;
     end else if (walk_s3_valid_q) begin
@@ -373,8 +412,8 @@ module imb_osd_select
 
   always_ff @(posedge clk_i) begin
     for (int slot = 0; slot < K_MAX; slot++) begin
-      if (tap_s3_valid && (OSD_COUNT_W'(slot) < kept_s3)) begin
-        record_q[slot].key <= kept_keys_s3[slot];
+      if (update_s3.valid && (OSD_COUNT_W'(slot) < update_s3.kept)) begin
+        record_q[slot].key <= update_s3.kept_key[slot];
       end else if (write_s3[slot]) begin
         record_q[slot].col <= walk_col_s3_q;
         record_q[slot].lane <= shifted_s3[slot].lane;
@@ -385,8 +424,9 @@ module imb_osd_select
   end
 
   always_comb begin
+    store.count = record_count_q;
     for (int slot = 0; slot < K_MAX; slot++) begin
-      store_keys[slot] = record_q[slot].key;
+      store.slot[slot] = record_q[slot].key;
     end
   end
 

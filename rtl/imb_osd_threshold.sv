@@ -8,23 +8,19 @@ module imb_osd_threshold
     input logic       core_osd_tap_valid_i,
     input lane_mask_t core_osd_lane_valid_i,
 
-    input  logic       [Z_MAX-1:0][OSD_KEY_W-1:0] select_threshold_key_s1_i,
-    output logic                                  threshold_select_tap_s1_o,
-    output lane_mask_t                            threshold_select_fresh_s1_o,
-    input  logic       [Z_MAX-1:0][OSD_KEY_W-1:0] select_threshold_key_s2_i,
+    input  osd_word_keys_t select_threshold_key_s1_i,
+    output logic           threshold_select_tap_s1_o,
+    output lane_mask_t     threshold_select_fresh_s1_o,
+    output logic           threshold_select_tap_s2_o,
+    input  osd_word_keys_t select_threshold_key_s2_i,
 
-    input  logic [      K_MAX-1:0][OSD_KEY_W-1:0] select_threshold_store_i,
-    input  logic [OSD_COUNT_W-1:0]                select_threshold_store_count_i,
-    output logic                                  threshold_select_tap_s3_o,
-    output logic [OSD_COUNT_W-1:0]                threshold_select_kept_s3_o,
-    output logic [OSD_COUNT_W-1:0]                threshold_select_total_s3_o,
-    output logic [      K_MAX-1:0][OSD_KEY_W-1:0] threshold_select_kept_keys_s3_o,
+    input  osd_key_store_t    select_threshold_store_i,
+    output osd_store_update_t threshold_select_update_s3_o,
 
     input logic               select_threshold_start_i,
     input logic [OSD_K_W-1:0] select_threshold_k_i,
 
-    output logic [OSD_KEY_W:0] threshold_select_key_o,
-    output logic [OSD_K_W-1:0] threshold_select_ties_o
+    output osd_threshold_t threshold_select_threshold_o
 );
 
   // keys split into a coarse bin and a fine value within it
@@ -36,7 +32,6 @@ module imb_osd_threshold
   localparam int unsigned COUNT_MAX = (1 << COUNT_W) - 1;
   localparam int unsigned STORE_SKIP_W = (K_MAX > 1) ? $clog2(K_MAX) : 1;
 
-  typedef logic [OSD_KEY_W-1:0] key_t;
   typedef logic [BIN_W:0] bin_t;
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [Z_W-1:0] lane_count_t;
@@ -46,7 +41,7 @@ module imb_osd_threshold
   typedef struct packed {
     logic valid;
     logic [STORE_SKIP_W-1:0] skip;
-    key_t key;
+    osd_key_t key;
   } store_move_t;
 
   function automatic count_t saturated(input logic [COUNT_W:0] sum);
@@ -117,6 +112,8 @@ module imb_osd_threshold
   bin_t                       search_bin_q;
   count_t                     search_base_q;
   logic         [OSD_K_W-1:0] search_k_q;
+  logic                       search_count_q;
+  count_t       [  FINES-1:0] search_fine_q;
   bin_t                       start_bin;
   count_t                     start_base;
 
@@ -134,11 +131,19 @@ module imb_osd_threshold
   end
 
   always_ff @(posedge clk_i) begin
-    active_s1_q <= core_osd_lane_valid_i;
-    active_s2_q <= active_s1_q;
+    if (core_osd_tap_valid_i) begin
+      active_s1_q <= core_osd_lane_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tap_s1_valid_q) begin
+      active_s2_q <= active_s1_q;
+    end
   end
 
   assign threshold_select_tap_s1_o = tap_s1_valid_q;
+  assign threshold_select_tap_s2_o = tap_s2_valid_q;
 
   // coarse counters, and the least bin that holds K_MAX keys
   always_comb begin
@@ -147,7 +152,7 @@ module imb_osd_threshold
       lane_mask_t at_most;
       for (int lane = 0; lane < Z_MAX; lane++) begin
         at_most[lane] = active_s1_q[lane]
-                        && (bin_t'(select_threshold_key_s1_i[lane][OSD_KEY_W-1:FINE_W]) <= bin_t'(bin));
+                        && (bin_t'(select_threshold_key_s1_i.lane[lane][OSD_KEY_W-1:FINE_W]) <= bin_t'(bin));
       end
       coarse_next[bin] =
           saturated((COUNT_W + 1)'(coarse_q[bin]) + (COUNT_W + 1)'(lane_total(at_most)));
@@ -165,7 +170,7 @@ module imb_osd_threshold
     end
     for (int lane = 0; lane < Z_MAX; lane++) begin
       threshold_select_fresh_s1_o[lane] = active_s1_q[lane]
-          && (bin_t'(select_threshold_key_s1_i[lane][OSD_KEY_W-1:FINE_W]) < crossing_next);
+          && (bin_t'(select_threshold_key_s1_i.lane[lane][OSD_KEY_W-1:FINE_W]) < crossing_next);
     end
   end
 
@@ -194,8 +199,8 @@ module imb_osd_threshold
       lane_mask_t matched;
       for (int lane = 0; lane < Z_MAX; lane++) begin
         matched[lane] = active_s2_q[lane]
-                        && (bin_t'(select_threshold_key_s2_i[lane][OSD_KEY_W-1:FINE_W]) == crossing_s2_q)
-                        && (select_threshold_key_s2_i[lane][FINE_W-1:0] <= FINE_W'(fine));
+                        && (bin_t'(select_threshold_key_s2_i.lane[lane][OSD_KEY_W-1:FINE_W]) == crossing_s2_q)
+                        && (select_threshold_key_s2_i.lane[lane][FINE_W-1:0] <= FINE_W'(fine));
       end
       arrived_s2[fine] = lane_total(matched);
     end
@@ -214,7 +219,9 @@ module imb_osd_threshold
   end
 
   always_ff @(posedge clk_i) begin
-    arrived_s3_q <= arrived_s2;
+    if (tap_s2_valid_q) begin
+      arrived_s3_q <= arrived_s2;
+    end
   end
 
   // Keys below the crossing bin are fewer than K_MAX. They are kept in the record buffer, which
@@ -227,14 +234,14 @@ module imb_osd_threshold
     store_prefix_t live_skip;
 
     for (int slot = 0; slot < K_MAX; slot++) begin
-      live[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_count_i)
-                   && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) < crossing_s3_q);
+      live[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_i.count)
+                   && (bin_t'(select_threshold_store_i.slot[slot][OSD_KEY_W-1:FINE_W]) < crossing_s3_q);
     end
     live_skip = store_prefix(~live);
     for (int slot = 0; slot < K_MAX; slot++) begin
       kept[slot].valid = live[slot];
       kept[slot].skip  = STORE_SKIP_W'(live_skip[slot]);
-      kept[slot].key   = select_threshold_store_i[slot];
+      kept[slot].key   = select_threshold_store_i.slot[slot];
     end
     for (int stage = 0; stage < STORE_SKIP_W; stage++) begin
       store_move_t [K_MAX-1:0] next;
@@ -250,15 +257,15 @@ module imb_osd_threshold
       kept = next;
     end
     for (int slot = 0; slot < K_MAX; slot++) begin
-      threshold_select_kept_keys_s3_o[slot] = kept[slot].key;
+      threshold_select_update_s3_o.kept_key[slot] = kept[slot].key;
     end
+    threshold_select_update_s3_o.valid = tap_s3_valid_q;
+    threshold_select_update_s3_o.kept  = kept_s3_q;
+    threshold_select_update_s3_o.total = total_s3_q;
   end
 
-  assign threshold_select_tap_s3_o = tap_s3_valid_q;
-  assign threshold_select_kept_s3_o = kept_s3_q;
-  assign threshold_select_total_s3_o = total_s3_q;
-
-  // fine counters; the store also serves the threshold search, which never meets a tap
+  // Fine counters of a bin. The count of the store is shared by the taps and the threshold
+  // search, which never meets a tap and registers it one cycle after the start.
   assign store_bin = tap_s3_valid_q ? crossing_s3_q : search_bin_q;
 
   always_comb begin
@@ -268,9 +275,9 @@ module imb_osd_threshold
       count_t previous;
       logic [COUNT_W:0] arrived;
       for (int slot = 0; slot < K_MAX; slot++) begin
-        stored[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_count_i)
-                       && (bin_t'(select_threshold_store_i[slot][OSD_KEY_W-1:FINE_W]) == store_bin)
-                       && (select_threshold_store_i[slot][FINE_W-1:0] <= FINE_W'(fine));
+        stored[slot] = (OSD_COUNT_W'(slot) < select_threshold_store_i.count)
+                       && (bin_t'(select_threshold_store_i.slot[slot][OSD_KEY_W-1:FINE_W]) == store_bin)
+                       && (select_threshold_store_i.slot[slot][FINE_W-1:0] <= FINE_W'(fine));
       end
       stored_prefix = store_prefix(stored);
       store_fine[fine] = count_t'(stored_prefix[K_MAX-1]);
@@ -290,8 +297,10 @@ module imb_osd_threshold
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (tap_s3_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fine_q <= '0;
+    end else if (tap_s3_valid_q) begin
       fine_q <= fine_next;
     end
   end
@@ -313,7 +322,9 @@ module imb_osd_threshold
       search_bin_q <= '0;
       search_base_q <= '0;
       search_k_q <= '0;
+      search_count_q <= 1'b0;
     end else begin
+      search_count_q <= select_threshold_start_i;
       if (select_threshold_start_i) begin
         search_bin_q  <= start_bin;
         search_base_q <= start_base;
@@ -322,14 +333,23 @@ module imb_osd_threshold
     end
   end
 
-  // next cycle: the fine value of the K-th key within its bin
+  // next cycle: the counts of that bin at or below each fine value
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      search_fine_q <= '0;
+    end else if (search_count_q) begin
+      search_fine_q <= (search_bin_q == fine_bin_q) ? fine_q : store_fine;
+    end
+  end
+
+  // third cycle: the fine value of the K-th key within its bin
   always_comb begin
     count_t [FINES-1:0] in_bin;
     logic [FINES-1:0] short;
     count_t below;
     logic [FINE_W:0] fine_key;
 
-    in_bin = (search_bin_q == fine_bin_q) ? fine_q : store_fine;
+    in_bin = search_fine_q;
     for (int fine = 0; fine < FINES; fine++) begin
       short[fine] = ((COUNT_W + 1)'(search_base_q) + (COUNT_W + 1)'(in_bin[fine]))
                     < (COUNT_W + 1)'(search_k_q);
@@ -344,12 +364,12 @@ module imb_osd_threshold
     end
 
     if (search_bin_q == bin_t'(BINS)) begin
-      threshold_select_key_o = (OSD_KEY_W + 1)'(1 << OSD_KEY_W);
+      threshold_select_threshold_o.key = (OSD_KEY_W + 1)'(1 << OSD_KEY_W);
     end else begin
-      threshold_select_key_o = (OSD_KEY_W + 1)'(search_bin_q) * (OSD_KEY_W + 1)'(FINES)
-                               + (OSD_KEY_W + 1)'(fine_key);
+      threshold_select_threshold_o.key = (OSD_KEY_W + 1)'(search_bin_q) * (OSD_KEY_W + 1)'(FINES)
+                                         + (OSD_KEY_W + 1)'(fine_key);
     end
-    threshold_select_ties_o = search_k_q - below;
+    threshold_select_threshold_o.ties = search_k_q - below;
   end
 
 endmodule

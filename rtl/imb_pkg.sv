@@ -399,6 +399,33 @@ package imb_pkg;
     logic [CORRECTION_W-1:0] correction;
   } osd_result_t;
 
+  // selection keys and the threshold search
+  typedef logic [OSD_KEY_W-1:0] osd_key_t;
+
+  typedef struct packed {
+    osd_key_t [Z_MAX-1:0] lane;
+  } osd_word_keys_t;
+
+  // keys held in the record buffer between the two walks
+  typedef struct packed {
+    logic [OSD_COUNT_W-1:0] count;
+    osd_key_t [K_MAX-1:0] slot;
+  } osd_key_store_t;
+
+  // store update of a tapped word: the keys that stay, moved down, and the counts before and after it
+  typedef struct packed {
+    logic valid;
+    logic [OSD_COUNT_W-1:0] kept;
+    logic [OSD_COUNT_W-1:0] total;
+    osd_key_t [K_MAX-1:0] kept_key;
+  } osd_store_update_t;
+
+  // threshold key t*, whose top bit admits every key, and the ties admitted at it
+  typedef struct packed {
+    logic [OSD_KEY_W:0] key;
+    logic [OSD_K_W-1:0] ties;
+  } osd_threshold_t;
+
   // one candidate in list order, logical bits already limited to the column mask
   typedef struct packed {
     logic [COL_W-1:0] col;

@@ -1,8 +1,11 @@
 # 64 MHz system clock
 create_clock -name clk -period 15.625 [get_ports clk_i]
 
-# jitter of the clock source; hold compares one edge with itself, so it takes none
-set_clock_uncertainty -setup 0.3 [get_clocks clk]
+# 0.3 ns of source jitter and 1.2 ns of margin for the wires and repair that synthesis cannot see,
+# about 10% of the period in all. The layout flow reads this file too, so routed paths are also
+# timed against 1.5 ns, 1.2 ns more than the jitter alone. Hold compares one edge with itself and
+# takes none.
+set_clock_uncertainty -setup 1.5 [get_clocks clk]
 
 # port groups
 set apb_inputs [get_ports {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i*}]

@@ -1,6 +1,8 @@
 # one unit synthesized on its own (imb_osd, for example), clocked by clk_i like the block
 create_clock -name clk -period 15.625 [get_ports clk_i]
-set_clock_uncertainty -setup 0.3 [get_clocks clk]
+
+# source jitter and pre-layout margin, as for the block
+set_clock_uncertainty -setup 1.5 [get_clocks clk]
 
 set unit_inputs [all_inputs -no_clocks]
 set unit_outputs [all_outputs]

@@ -15,12 +15,11 @@ module imb_osd_select_sva
     input logic                         walk_s1_valid_q,
     input lane_mask_t                   tie_s1,
     input lane_mask_t                   select_s1,
-    input logic       [    OSD_KEY_W:0] threshold_key,
-    input logic       [    OSD_K_W-1:0] threshold_ties
+    input osd_threshold_t               threshold
 );
 
   localparam int unsigned AGE_W = NB_W + 4;
-  localparam int unsigned GROUP_AGE = 6;
+  localparam int unsigned GROUP_AGE = 7;
   localparam int unsigned COUNT_W = NB_W + Z_W;
 
   typedef struct packed {
@@ -150,22 +149,23 @@ module imb_osd_select_sva
     end
   end
 
-  // second walk, with posterior words in cycles 1 to nb and support rows one cycle later
+  // second walk, with posterior words in cycles 2 to nb + 1 and support rows one cycle later
   a_walk_posteriors :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pass_open_q && !osd_select_start_i.valid && (pass_age_q <= AGE_W'(pass_q.nb))
-    |-> (select_post_col_o == COL_W'(pass_age_q - 1'b1)));
+    pass_open_q && !osd_select_start_i.valid && (pass_age_q >= AGE_W'(2))
+    && (pass_age_q <= AGE_W'(pass_q.nb) + 1'b1)
+    |-> (select_post_col_o == COL_W'(pass_age_q - AGE_W'(2))));
 
   a_walk_support :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     select_store_support_req_o.valid
-    == (pass_open_q && !osd_select_start_i.valid && (pass_age_q >= AGE_W'(2))
-        && (pass_age_q <= AGE_W'(pass_q.nb) + 1'b1)));
+    == (pass_open_q && !osd_select_start_i.valid && (pass_age_q >= AGE_W'(3))
+        && (pass_age_q <= AGE_W'(pass_q.nb) + AGE_W'(2))));
 
   a_walk_support_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     select_store_support_req_o.valid
-    |-> (select_store_support_req_o.col == COL_W'(pass_age_q - AGE_W'(2)))
+    |-> (select_store_support_req_o.col == COL_W'(pass_age_q - AGE_W'(3)))
         && (select_store_support_req_o.bank == pass_q.bank));
 
   // candidate groups
@@ -274,7 +274,7 @@ module imb_osd_select_sva
   // a threshold that is a key value admits at least one column of that key
   a_threshold_ties :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      osd_select_start_i.valid
-  ) && !threshold_key[OSD_KEY_W] |-> threshold_ties != '0);
+      osd_select_start_i.valid, 2
+  ) && !threshold.key[OSD_KEY_W] |-> threshold.ties != '0);
 
 endmodule

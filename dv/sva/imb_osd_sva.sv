@@ -25,7 +25,7 @@ module imb_osd_sva
 );
 
   localparam int unsigned AGE_W = 8;
-  localparam int unsigned SELECT_CYCLES = 6;
+  localparam int unsigned SELECT_CYCLES = 7;
   localparam int unsigned COST_BOUND = K_MAX * QMAG_MAX;
   localparam int unsigned STORE = OSD_GROUPS * OSD_GROUP;
 
