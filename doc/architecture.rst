@@ -335,17 +335,22 @@ Selection
 The first walk takes the posterior words that the confidence pass reads, one block-column a cycle. It counts the
 active columns in 16 coarse bins of 8 keys. In the bin in which the count reaches K_MAX it keeps exact counters per
 key, and the keys below that bin, of which there are fewer than K_MAX, go to a store that reuses the idle record
-buffer and the second walk's compaction. In cycles 0 and 1 of the pass the threshold key t* is found, the least key
-whose count of columns at or below it reaches K, with the number of admitted ties, K minus the count below t*. When
-fewer than K columns are active every column is admitted. OSD must start at least 3 cycles after the last tapped
+buffer and the second walk's compaction. In cycles 0 to 2 of the pass the threshold key t* is found, the least key
+whose count of columns at or below it reaches K, with the number of admitted ties, K minus the count below t*. Cycle 0
+finds the coarse bin of t* from the coarse counters, cycle 1 registers the counts of that bin at or below each fine
+value (from the exact counters or the store), and cycle 2 gives t* and the ties. When fewer than K columns are active
+every column is admitted. OSD must start at least 3 cycles after the last tapped
 word and only after a confidence pass of its own frame, because the pass overwrites the key store. The decoder core
 starts it 4 cycles after the last read at the earliest.
 
-The second walk reads the posteriors through the confidence port in cycles 1 to NB and the support table through the
-confidence unit's table port in cycles 2 to NB + 1, both idle by then, one block-column a cycle in column order. A
+The second walk reads the posteriors through the confidence port in cycles 2 to NB + 1 and the support table through
+the confidence unit's table port in cycles 3 to NB + 2, both idle by then, one block-column a cycle in column order. A
 lane is selected when its key is below t*, or equals t* and fewer than the admitted ties have been seen in earlier
 lanes and columns. The selected lanes of a word are compacted in lane order and appended to a buffer of K_MAX
-records in column order. In cycles NB + 3 and NB + 4 every record's list position is found by comparing its key and
+records in column order. Each lane moves down by the count of unselected lanes below it in one shift step per bit of
+that count. The steps of the lower half of the bits follow the count in one cycle, and the steps of the upper half
+run in the next cycle ahead of the append, so a tapped word of the first walk still reaches the key store three
+cycles after its tap. In cycles NB + 4 and NB + 5 every record's list position is found by comparing its key and
 buffer place with every other record's. Groups of 8 list positions are then issued, one a cycle, each position
 taking its record by a one-hot compare of positions.
 
@@ -387,16 +392,16 @@ Cycle 0 is the cycle of the start. Q = ceil(K / 8).
 
    * - Cycles
      - Step
-   * - 0 to 1
+   * - 0 to 2
      - threshold key and admitted ties from the first walk's counters
-   * - 1 to NB + 5
-     - second walk (posteriors in cycles 1 to NB, support rows requested in 2 to NB + 1), compaction and list
+   * - 2 to NB + 6
+     - second walk (posteriors in cycles 2 to NB + 1, support rows requested in 3 to NB + 2), compaction and list
        positions
-   * - NB + 6 to NB + 5 + Q
-     - candidate group g issued in cycle NB + 6 + g
    * - NB + 7 to NB + 6 + Q
-     - group g built and loaded in cycle NB + 7 + g
-   * - E = NB + 7 + Q to E + K - 1
+     - candidate group g issued in cycle NB + 7 + g
+   * - NB + 8 to NB + 7 + Q
+     - group g built and loaded in cycle NB + 8 + g
+   * - E = NB + 8 + Q to E + K - 1
      - elimination step j in cycle E + j
    * - E + K
      - elimination result registered (success, x0, dependencies)
@@ -405,7 +410,7 @@ Cycle 0 is the cycle of the start. Q = ceil(K / 8).
    * - E + K + 4 to E + K + 4 + Q
      - patch groups and logical parity
    * - E + K + 5 + Q to O(b) - 1
-     - result held (4 cycles), so that O(b) keeps the plan's margin for later pipelining
+     - result held (3 cycles), so that O(b) keeps the plan's margin for later pipelining
    * - O(b) = 16 + NB + K + 2 Q
      - result presented to the core
 

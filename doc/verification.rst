@@ -1004,7 +1004,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_hist``
    * - M59
      - osd
-     - imb_osd_select.sv:227
+     - imb_osd_select.sv:239
      - control
      - the walk pipeline is cleared only by a start and an abort together
      - killed, ``osd_expiry``
@@ -1016,13 +1016,13 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - proved equivalent
    * - M61
      - osd
-     - imb_osd_threshold.sv:279
+     - imb_osd_threshold.sv:288
      - control
      - the fine count of the crossing bin loses its top bit
      - killed, ``replay_osd_solved``
    * - M62
      - osd
-     - imb_osd_threshold.sv:304
+     - imb_osd_threshold.sv:315
      - control
      - the threshold bin is the first whose count exceeds K
      - killed, ``replay_osd_sliding`` (checker rule below)
@@ -1040,13 +1040,13 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_fail``
    * - M65
      - osd
-     - imb_osd_select.sv:269
+     - imb_osd_select.sv:282
      - control
      - the tie budget reloads in every pass cycle but the first
      - killed, ``replay_osd_fail``
    * - M66
      - osd
-     - imb_osd_select.sv:367
+     - imb_osd_select.sv:422
      - control
      - the record count clears in every pass cycle but the second
      - killed, ``replay_osd_fail``
@@ -1058,7 +1058,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_hist``
    * - M68
      - osd
-     - imb_osd_select.sv:257
+     - imb_osd_select.sv:270
      - data
      - every key equal to the threshold is selected
      - killed, ``replay_osd_fail``
@@ -1070,7 +1070,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_sliding``
    * - M70
      - osd
-     - imb_osd_threshold.sv:342
+     - imb_osd_threshold.sv:364
      - data
      - the count below the threshold subtracts the fine count
      - killed, ``replay_osd_fail``

@@ -100,66 +100,72 @@ module imb_osd_select
   endfunction
 
   // pass
-  logic                                         pass_busy_q;
-  logic         [      AGE_W-1:0]               pass_age_q;
-  logic                                         pass_bank_q;
-  logic         [       NB_W-1:0]               pass_nb_q;
-  logic         [    OSD_K_W-1:0]               pass_k_q;
-  logic         [       COLS-1:0]               pass_col_mask_q;
-  lane_mask_t                                   pass_lanes_q;
-  logic         [THRESHOLD_W-1:0]               threshold_q;
-  logic         [    OSD_K_W-1:0]               ties_left_q;
-  osd_threshold_t                               threshold;
-  logic                                         walk_issue;
-  logic         [      COL_W-1:0]               walk_col;
+  logic                                              pass_busy_q;
+  logic              [      AGE_W-1:0]               pass_age_q;
+  logic                                              pass_bank_q;
+  logic              [       NB_W-1:0]               pass_nb_q;
+  logic              [    OSD_K_W-1:0]               pass_k_q;
+  logic              [       COLS-1:0]               pass_col_mask_q;
+  lane_mask_t                                        pass_lanes_q;
+  logic              [THRESHOLD_W-1:0]               threshold_q;
+  logic              [    OSD_K_W-1:0]               ties_left_q;
+  osd_threshold_t                                    threshold;
+  logic                                              walk_issue;
+  logic              [      COL_W-1:0]               walk_col;
 
   // s1: keys and lane selection
-  logic                                         walk_s1_valid_q;
-  logic         [      COL_W-1:0]               walk_col_s1_q;
-  osd_word_keys_t                               key_s1_q;
-  lane_mask_t                                   below_s1;
-  lane_mask_t                                   tie_s1;
-  lane_mask_t                                   select_s1;
-  lane_prefix_t                                 tie_prefix_s1;
-  logic                                         tap_s1_valid;
-  logic                                         tap_s2_valid;
-  lane_mask_t                                   fresh_s1;
-  logic         [    OSD_K_W-1:0]               ties_taken_s1;
+  logic                                              walk_s1_valid_q;
+  logic              [      COL_W-1:0]               walk_col_s1_q;
+  osd_word_keys_t                                    key_s1_q;
+  lane_mask_t                                        below_s1;
+  lane_mask_t                                        tie_s1;
+  lane_mask_t                                        select_s1;
+  lane_prefix_t                                      tie_prefix_s1;
+  logic                                              tap_s1_valid;
+  logic                                              tap_s2_valid;
+  lane_mask_t                                        fresh_s1;
+  logic              [OSD_COUNT_W-1:0]               kept_s2;
+  logic              [    OSD_K_W-1:0]               ties_taken_s1;
 
   // s2: compaction, first steps
-  logic                                         walk_s2_valid_q;
-  logic         [      COL_W-1:0]               walk_col_s2_q;
-  lane_mask_t                                   select_s2_q;
-  osd_word_keys_t                               key_s2_q;
-  logic         [      Z_MAX-1:0][LOGICALS-1:0] logical_s2;
-  lane_prefix_t                                 skip_prefix_s2;
-  moving_t      [      Z_MAX-1:0]               moving_s2;
+  logic                                              walk_s2_valid_q;
+  logic              [      COL_W-1:0]               walk_col_s2_q;
+  lane_mask_t                                        select_s2_q;
+  osd_word_keys_t                                    key_s2_q;
+  logic              [      Z_MAX-1:0][LOGICALS-1:0] logical_s2;
+  lane_prefix_t                                      skip_prefix_s2;
+  moving_t           [      Z_MAX-1:0]               moving_s2;
   // a word never adds more than K_MAX records, so the top bit goes unused at full size
   /* verilator lint_off UNUSEDSIGNAL */
-  lane_count_t                                  taken_s2;
+  lane_count_t                                       taken_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // s3: last compaction steps, append to the buffer
-  logic                                         walk_s3_valid_q;
-  logic         [      COL_W-1:0]               walk_col_s3_q;
-  late_t        [      Z_MAX-1:0]               late_s3_q;
-  packed_t      [    COMPACT-1:0]               packed_s3;
-  logic         [OSD_COUNT_W-1:0]               taken_s3_q;
-  packed_t      [      K_MAX-1:0]               shifted_s3;
-  logic         [      K_MAX-1:0]               write_s3;
-  logic         [OSD_COUNT_W-1:0]               base_s3;
-  osd_store_update_t                            update_s3;
-  osd_key_store_t                               store;
+  logic                                              walk_s3_valid_q;
+  logic              [      COL_W-1:0]               walk_col_s3_q;
+  late_t             [      Z_MAX-1:0]               late_s3_q;
+  packed_t           [    COMPACT-1:0]               packed_s3;
+  logic              [OSD_COUNT_W-1:0]               taken_s3_q;
+  packed_t           [      K_MAX-1:0]               shifted_s3;
+  logic              [OSD_COUNT_W-1:0]               base_s2;
+  logic              [      K_MAX-1:0]               write_s2;
+  logic              [OSD_COUNT_W-1:0]               base_s3_q;
+  logic              [      K_MAX-1:0]               write_s3_q;
+  logic              [      K_MAX-1:0]               write_s3;
+  osd_store_update_t                                 update_s3;
+  osd_key_store_t                                    store;
 
   // buffer, positions and groups
-  osd_cand_t    [      K_MAX-1:0]               record_q;
-  logic         [OSD_COUNT_W-1:0]               record_count_q;
-  logic                                         issue_phase;
-  logic                                         rank_now;
-  logic                                         issue_now;
-  logic         [    ISSUE_W-1:0]               issue_q;
-  logic         [    ISSUE_W-1:0]               issue_total;
-  osd_group_t                                   group_q;
+  osd_cand_t         [      K_MAX-1:0]               record_q;
+  logic              [OSD_COUNT_W-1:0]               record_count_q;
+  logic              [OSD_COUNT_W-1:0]               record_count_next;
+  logic                                              record_count_load;
+  logic                                              issue_phase;
+  logic                                              rank_now;
+  logic                                              issue_now;
+  logic              [    ISSUE_W-1:0]               issue_q;
+  logic              [    ISSUE_W-1:0]               issue_total;
+  osd_group_t                                        group_q;
 
   imb_osd_threshold u_threshold (
       .clk_i                       (clk_i),
@@ -171,6 +177,7 @@ module imb_osd_select
       .threshold_select_tap_s1_o   (tap_s1_valid),
       .threshold_select_fresh_s1_o (fresh_s1),
       .threshold_select_tap_s2_o   (tap_s2_valid),
+      .threshold_select_kept_s2_o  (kept_s2),
       .select_threshold_key_s2_i   (key_s2_q),
       .select_threshold_store_i    (store),
       .threshold_select_update_s3_o(update_s3),
@@ -329,10 +336,24 @@ module imb_osd_select
     moving_s2 = level;
   end
 
+  // The slots that s3 writes are found here, from the record count that s3 will see, to keep
+  // the count's adder and compares off the path through the append.
+  assign base_s2 = tap_s2_valid ? kept_s2 : record_count_next;
+
+  always_comb begin
+    for (int slot = 0; slot < K_MAX; slot++) begin
+      write_s2[slot] = ((OSD_COUNT_W + 1)'(slot) >= (OSD_COUNT_W + 1)'(base_s2))
+                       && ((OSD_COUNT_W + 1)'(slot)
+                           < (OSD_COUNT_W + 1)'(base_s2) + (OSD_COUNT_W + 1)'(OSD_COUNT_W'(taken_s2)));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (walk_s2_valid_q || tap_s2_valid) begin
       walk_col_s3_q <= walk_col_s2_q;
       taken_s3_q <= OSD_COUNT_W'(taken_s2);
+      base_s3_q <= base_s2;
+      write_s3_q <= write_s2;
       for (int lane = 0; lane < Z_MAX; lane++) begin
         late_s3_q[lane].valid <= moving_s2[lane].valid;
         late_s3_q[lane].skip <= moving_s2[lane].skip[LANE_W-1:EARLY_STEPS];
@@ -370,7 +391,6 @@ module imb_osd_select
 
   // shift the packed records up to the first free slot; slots below it keep stale data and
   // are not written
-  assign base_s3 = update_s3.valid ? update_s3.kept : record_count_q;
 
   always_comb begin
     packed_t [K_MAX-1:0] level;
@@ -379,7 +399,7 @@ module imb_osd_select
       level[slot] = packed_s3[slot];
     end
     for (int stage = 0; stage < OSD_COUNT_W; stage++) begin
-      if (base_s3[stage]) begin
+      if (base_s3_q[stage]) begin
         for (int slot = K_MAX - 1; slot >= (1 << stage); slot--) begin
           level[slot] = level[slot-(1<<stage)];
         end
@@ -387,26 +407,33 @@ module imb_osd_select
     end
     shifted_s3 = level;
     for (int slot = 0; slot < K_MAX; slot++) begin
-      write_s3[slot] = (walk_s3_valid_q || update_s3.valid)
-                       && ((OSD_COUNT_W + 1)'(slot) >= (OSD_COUNT_W + 1)'(base_s3))
-                       && ((OSD_COUNT_W + 1)'(slot)
-                           < (OSD_COUNT_W + 1)'(base_s3) + (OSD_COUNT_W + 1)'(taken_s3_q));
+      write_s3[slot] = (walk_s3_valid_q || update_s3.valid) && write_s3_q[slot];
     end
   end
 
   // Between passes the buffer holds the key store of the first walk. The threshold search
   // reads it at age 0, and the pass empties the buffer at age 2, before the first record.
+  always_comb begin
+    record_count_load = 1'b1;
+    if (core_osd_tap_clear_i) begin
+      record_count_next = '0;
+    end else if (update_s3.valid) begin
+      record_count_next = update_s3.total;
+    end else if (pass_busy_q && (pass_age_q == AGE_W'(2))) begin
+      record_count_next = '0;
+    end else if (walk_s3_valid_q) begin
+      record_count_next = record_count_q + taken_s3_q;
+    end else begin
+      record_count_load = 1'b0;
+      record_count_next = record_count_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_count_q <= '0;
-    end else if (core_osd_tap_clear_i) begin
-      record_count_q <= '0;
-    end else if (update_s3.valid) begin
-      record_count_q <= update_s3.total;
-    end else if (pass_busy_q && (pass_age_q == AGE_W'(2))) begin
-      record_count_q <= '0;
-    end else if (walk_s3_valid_q) begin
-      record_count_q <= record_count_q + taken_s3_q;
+    end else if (record_count_load) begin
+      record_count_q <= record_count_next;
     end
   end
 

@@ -8,11 +8,12 @@ module imb_osd_threshold
     input logic       core_osd_tap_valid_i,
     input lane_mask_t core_osd_lane_valid_i,
 
-    input  osd_word_keys_t select_threshold_key_s1_i,
-    output logic           threshold_select_tap_s1_o,
-    output lane_mask_t     threshold_select_fresh_s1_o,
-    output logic           threshold_select_tap_s2_o,
-    input  osd_word_keys_t select_threshold_key_s2_i,
+    input  osd_word_keys_t                   select_threshold_key_s1_i,
+    output logic                             threshold_select_tap_s1_o,
+    output lane_mask_t                       threshold_select_fresh_s1_o,
+    output logic                             threshold_select_tap_s2_o,
+    output logic           [OSD_COUNT_W-1:0] threshold_select_kept_s2_o,
+    input  osd_word_keys_t                   select_threshold_key_s2_i,
 
     input  osd_key_store_t    select_threshold_store_i,
     output osd_store_update_t threshold_select_update_s3_o,
@@ -142,8 +143,9 @@ module imb_osd_threshold
     end
   end
 
-  assign threshold_select_tap_s1_o = tap_s1_valid_q;
-  assign threshold_select_tap_s2_o = tap_s2_valid_q;
+  assign threshold_select_tap_s1_o  = tap_s1_valid_q;
+  assign threshold_select_tap_s2_o  = tap_s2_valid_q;
+  assign threshold_select_kept_s2_o = kept_s2_q;
 
   // coarse counters, and the least bin that holds K_MAX keys
   always_comb begin

@@ -402,14 +402,12 @@ package imb_pkg;
   // selection keys and the threshold search
   typedef logic [OSD_KEY_W-1:0] osd_key_t;
 
-  typedef struct packed {
-    osd_key_t [Z_MAX-1:0] lane;
-  } osd_word_keys_t;
+  typedef struct packed {osd_key_t [Z_MAX-1:0] lane;} osd_word_keys_t;
 
   // keys held in the record buffer between the two walks
   typedef struct packed {
     logic [OSD_COUNT_W-1:0] count;
-    osd_key_t [K_MAX-1:0] slot;
+    osd_key_t [K_MAX-1:0]   slot;
   } osd_key_store_t;
 
   // store update of a tapped word: the keys that stay, moved down, and the counts before and after it

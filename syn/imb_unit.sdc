@@ -8,8 +8,8 @@ set unit_inputs [all_inputs -no_clocks]
 set unit_outputs [all_outputs]
 
 # unit ports face the flops and multiplexers of neighbouring units inside the block. each side of a
-# port is given 6.0 ns, which leaves 3.3 ns to a read that returns in the same cycle (a posterior
-# word for a column output).
+# port is given 6.0 ns, which leaves 2.1 ns after the uncertainty to a read that returns in the same
+# cycle (a posterior word for a column output).
 set_input_delay -clock clk -max 6.0 $unit_inputs
 set_input_delay -clock clk -min 0.3 $unit_inputs
 set_output_delay -clock clk -max 6.0 $unit_outputs

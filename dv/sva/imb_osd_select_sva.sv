@@ -1,21 +1,21 @@
 module imb_osd_select_sva
   import imb_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         core_osd_tap_clear_i,
-    input logic                         core_osd_tap_valid_i,
-    input logic       [      COL_W-1:0] core_osd_tap_col_i,
-    input osd_start_t                   osd_select_start_i,
-    input logic                         osd_select_abort_i,
-    input logic       [      COL_W-1:0] select_post_col_o,
-    input table_req_t                   select_store_support_req_o,
-    input osd_group_t                   select_build_group_o,
-    input logic       [OSD_COUNT_W-1:0] record_count_q,
-    input logic                         walk_s1_valid_q,
-    input lane_mask_t                   tie_s1,
-    input lane_mask_t                   select_s1,
-    input osd_threshold_t               threshold
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             core_osd_tap_clear_i,
+    input logic                             core_osd_tap_valid_i,
+    input logic           [      COL_W-1:0] core_osd_tap_col_i,
+    input osd_start_t                       osd_select_start_i,
+    input logic                             osd_select_abort_i,
+    input logic           [      COL_W-1:0] select_post_col_o,
+    input table_req_t                       select_store_support_req_o,
+    input osd_group_t                       select_build_group_o,
+    input logic           [OSD_COUNT_W-1:0] record_count_q,
+    input logic                             walk_s1_valid_q,
+    input lane_mask_t                       tie_s1,
+    input lane_mask_t                       select_s1,
+    input osd_threshold_t                   threshold
 );
 
   localparam int unsigned AGE_W = NB_W + 4;
