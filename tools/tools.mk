@@ -19,7 +19,8 @@ SYNTH_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
              $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
              $(IHP_REF)/sg13g2_sram/lef/RM_IHPSG13_1P_64x64_c2_bm_bist.lef
 # The script writes the netlist and, beside it, timing.rpt with the worst path of each kind
-# (register or input port to register or output port), estimate.rpt and timing_paths.rpt.
+# (register or input port to register or output port), estimate.rpt, timing_paths.rpt and
+# timing_ends.rpt.
 SYNTH_THREADS ?= 4
 SYNTH_TOP ?= imb_top
 SYNTH_SDC ?= syn/imb_top.sdc
