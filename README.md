@@ -98,12 +98,13 @@ changes below, which the specification states:
 | Post-processor: job period at that setting | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `osd_period`) |
 | Post-processor in sliding-window mode: worst latency from an attempt's last beat, full size, BPR 1, W 8, C 7, cap 32, K 32, L 4, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 399 cycles, no overrun | `make test` (test `osd_sliding_latency`) |
 | Iteration length at full size with the post-processor enabled | 8 cycles, unchanged | 8 cycles | `make test` (test `osd_iteration`) |
-| Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 252,710 cells, 25,849 registers | `make synth SYNTH_TOP=imb_osd` |
-| Clock at the slow corner, full size, synthesis estimate | 64 MHz | met with 0.027 ns to spare (see known issue `timing`) | `make synth` |
-| Worst register-to-register path, full size, synthesis estimate | 64 MHz | 0.027 ns to spare (post-processor, the selection's compaction, `u_osd.u_select.select_s2_q` to `packed_s3_q`) | `make synth` |
-| Worst input-to-register and register-to-output paths, full size, synthesis estimate | 64 MHz | 0.26 ns (`paddr_i` to the LLR table copy register) and 4.25 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 256,660 cells, 26,898 registers | `make synth SYNTH_TOP=imb_osd` |
+| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.371 ns to spare (see known issue `timing`) | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.371 ns to spare (check-node path, `u_core.layer_s2_q` to the minimum groups `group_s3_q`), the post-processor next at 0.378 ns (the selection's compaction, `u_osd.u_select.select_s2_q` to `late_s3_q`) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.88 ns (`paddr_i` to the APB read data register) and 3.94 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 4.75 ns (the key store compaction of the selection's first walk, `u_osd.u_select.record_count_q` to `record_q`, see known issue `timing`); the threshold search, 4.13 ns short with 0.3 ns of uncertainty, is no longer among the 40 latest endpoints | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
-| Cells and area at full size | none stated | 1,378,112 cells, 85,392 registers, 17.93 mm2 | `make synth` |
+| Cells and area at full size | none stated | 1,387,358 cells, 86,443 registers, 18.03 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
@@ -118,8 +119,11 @@ changes below, which the specification states:
 
 The comparison figures are given in the verification plan (Number-format comparison). The `make synth` timing figures
 are the synthesis estimate of the layout, taken from the timing report that `make synth` writes into its build
-folder. `make synth SYNTH_TOP=imb_osd` synthesizes the post-processor alone with the unit constraints of
-syn/imb_unit.sdc. The longer proofs that stay outside CI run with `make formal-extra`: the full convergence proofs
+folder. The constraints (syn/) give the clock 1.5 ns of setup uncertainty, 0.3 ns of source jitter and 1.2 ns of
+margin for what synthesis cannot see before layout. The layout flow reads the same constraints, so `make pnr` also
+times the routed paths against 1.5 ns. The routed figures of the layout build in the table were measured with 0.3 ns,
+before that change (known issue `timing`). `make synth SYNTH_TOP=imb_osd` synthesizes the post-processor alone with
+the unit constraints of syn/imb_unit.sdc. The longer proofs that stay outside CI run with `make formal-extra`: the full convergence proofs
 (at Z 2 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the post-processor at Z 2,
 3 and 4, and its progress proof together with the order rules (known issues `formal-converged-z` and `formal-osd`).
 
