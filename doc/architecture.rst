@@ -335,17 +335,22 @@ Selection
 The first walk takes the posterior words that the confidence pass reads, one block-column a cycle. It counts the
 active columns in 16 coarse bins of 8 keys. In the bin in which the count reaches K_MAX it keeps exact counters per
 key, and the keys below that bin, of which there are fewer than K_MAX, go to a store that reuses the idle record
-buffer and the second walk's compaction. In cycles 0 and 1 of the pass the threshold key t* is found, the least key
-whose count of columns at or below it reaches K, with the number of admitted ties, K minus the count below t*. When
-fewer than K columns are active every column is admitted. OSD must start at least 3 cycles after the last tapped
+buffer and the second walk's compaction. In cycles 0 to 2 of the pass the threshold key t* is found, the least key
+whose count of columns at or below it reaches K, with the number of admitted ties, K minus the count below t*. Cycle 0
+finds the coarse bin of t* from the coarse counters, cycle 1 registers the counts of that bin at or below each fine
+value (from the exact counters or the store), and cycle 2 gives t* and the ties. When fewer than K columns are active
+every column is admitted. OSD must start at least 3 cycles after the last tapped
 word and only after a confidence pass of its own frame, because the pass overwrites the key store. The decoder core
 starts it 4 cycles after the last read at the earliest.
 
-The second walk reads the posteriors through the confidence port in cycles 1 to NB and the support table through the
-confidence unit's table port in cycles 2 to NB + 1, both idle by then, one block-column a cycle in column order. A
+The second walk reads the posteriors through the confidence port in cycles 2 to NB + 1 and the support table through
+the confidence unit's table port in cycles 3 to NB + 2, both idle by then, one block-column a cycle in column order. A
 lane is selected when its key is below t*, or equals t* and fewer than the admitted ties have been seen in earlier
 lanes and columns. The selected lanes of a word are compacted in lane order and appended to a buffer of K_MAX
-records in column order. In cycles NB + 3 and NB + 4 every record's list position is found by comparing its key and
+records in column order. Each lane moves down by the count of unselected lanes below it in one shift step per bit of
+that count. The steps of the lower half of the bits follow the count in one cycle, and the steps of the upper half
+run in the next cycle ahead of the append, so a tapped word of the first walk still reaches the key store three
+cycles after its tap. In cycles NB + 4 and NB + 5 every record's list position is found by comparing its key and
 buffer place with every other record's. Groups of 8 list positions are then issued, one a cycle, each position
 taking its record by a one-hot compare of positions.
 
@@ -387,16 +392,16 @@ Cycle 0 is the cycle of the start. Q = ceil(K / 8).
 
    * - Cycles
      - Step
-   * - 0 to 1
+   * - 0 to 2
      - threshold key and admitted ties from the first walk's counters
-   * - 1 to NB + 5
-     - second walk (posteriors in cycles 1 to NB, support rows requested in 2 to NB + 1), compaction and list
+   * - 2 to NB + 6
+     - second walk (posteriors in cycles 2 to NB + 1, support rows requested in 3 to NB + 2), compaction and list
        positions
-   * - NB + 6 to NB + 5 + Q
-     - candidate group g issued in cycle NB + 6 + g
    * - NB + 7 to NB + 6 + Q
-     - group g built and loaded in cycle NB + 7 + g
-   * - E = NB + 7 + Q to E + K - 1
+     - candidate group g issued in cycle NB + 7 + g
+   * - NB + 8 to NB + 7 + Q
+     - group g built and loaded in cycle NB + 8 + g
+   * - E = NB + 8 + Q to E + K - 1
      - elimination step j in cycle E + j
    * - E + K
      - elimination result registered (success, x0, dependencies)
@@ -405,7 +410,7 @@ Cycle 0 is the cycle of the start. Q = ceil(K / 8).
    * - E + K + 4 to E + K + 4 + Q
      - patch groups and logical parity
    * - E + K + 5 + Q to O(b) - 1
-     - result held (4 cycles), so that O(b) keeps the plan's margin for later pipelining
+     - result held (3 cycles), so that O(b) keeps the plan's margin for later pipelining
    * - O(b) = 16 + NB + K + 2 Q
      - result presented to the core
 
@@ -448,14 +453,16 @@ Area budget
 -----------
 
 The full-size design was synthesized with the SRAM macros at the slow corner (1.08 V, 125 C) of SG13G2 against the
-64 MHz clock (``make synth``). With the ordered-statistics post-processor synthesis reports 1,378,112 cells, 85,392 of
-them registers, and an area of 17.93 mm2, and estimates that the clock is met with 0.027 ns to spare after layout
-effects. Without the post-processor the figures were 1,093,704 cells, 56,586 registers, 14.12 mm2 and 1.07 ns. The
-post-processor synthesized alone (``make synth SYNTH_TOP=imb_osd``) is 252,710 cells, 25,849 of them registers, below
-the quarter of the block (273,426 cells) that its plan allows. At K_MAX 48 it was 355,643 cells, with the elimination
+64 MHz clock with 1.5 ns of setup uncertainty (``make synth``). The uncertainty holds 0.3 ns of clock-source jitter and
+1.2 ns of margin for wires and repair that synthesis cannot see before layout. With the ordered-statistics
+post-processor synthesis reports 1,387,358 cells, 86,443 of them registers, and an area of 18.03 mm2, and estimates
+that the clock is met with 0.371 ns to spare after layout effects. Without the post-processor the figures were
+1,093,704 cells, 56,586 registers, 14.12 mm2 and 1.07 ns, with 0.3 ns of uncertainty. The post-processor synthesized
+alone (``make synth SYNTH_TOP=imb_osd``) is 256,660 cells, 26,898 of them registers, below the quarter of the block
+(273,426 cells) that its plan allows. At K_MAX 48 it was 355,643 cells, with the elimination
 at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full size.
 
-.. list-table:: Worst path of each kind, full size, slow corner, layout estimate of ``make synth``
+.. list-table:: Worst path of each kind, full size, slow corner, 1.5 ns of setup uncertainty, layout estimate of ``make synth``
    :header-rows: 1
 
    * - Kind
@@ -463,17 +470,21 @@ at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full
      - End
      - Slack
    * - register to register
+     - ``u_core.layer_s2_q``
+     - ``u_core.u_cn_array.g_lane[60].u_cnp.group_s3_q``
+     - 0.371 ns
+   * - register to register, post-processor
      - ``u_osd.u_select.select_s2_q``
-     - ``u_osd.u_select.packed_s3_q``
-     - 0.027 ns
+     - ``u_osd.u_select.late_s3_q``
+     - 0.378 ns
    * - input to register
      - ``paddr_i``
-     - ``u_code_store.u_llr_table.copy_data_q``
-     - 0.26 ns
+     - ``u_regfile.prdata_q``
+     - 0.88 ns
    * - register to output
      - ``u_decision.u_out_fifo.count_q``
      - ``m_axis_tdata_o``
-     - 4.25 ns
+     - 3.94 ns
    * - input to output
      - none
      - none
@@ -486,14 +497,24 @@ store writes flop fields one cycle after the request, and ingest selects registe
 sliding-window mode the check-node path was the latest at 1.13 ns. With the post-processor the latest paths are in
 the post-processor. Fetching each patch group one cycle ahead and starting the elimination step from a registered
 copy of the step column took the patch path from -1.43 ns to 2.22 ns and the elimination from -0.73 ns to 0.27 ns at
-an ideal clock, without a change of any cycle count. The same report times the netlist at an ideal clock with wire
-loads by fan-out alone, where the threshold search of the selection (``u_osd.u_select.u_threshold.crossing_s3_q`` to
-``u_osd.u_select.ties_left_q``) misses the clock by 4.13 ns, so the estimate rests on the layout repair that
-synthesis assumes. Synthesis aims at the full period and spends spare time on area, so the layout estimate of the
-latest path stays near zero whatever the RTL gives. The layout build is routed with positive slack at both corners
-(``make pnr``). Separate synthesis runs of the units put the posterior unit with the shifter network at about 616,000
-cells and the check-node array at about 311,000, so the instance is far larger than the planning figure of 400,000
-cells.
+an ideal clock, without a change of any cycle count. At that point the estimate met the clock with 0.027 ns to spare
+with 0.3 ns of uncertainty, and the threshold search (``u_osd.u_select.u_threshold.crossing_s3_q`` to
+``u_osd.u_select.ties_left_q``) missed it by 4.13 ns at an ideal clock with wire loads by fan-out alone.
+
+For the 1.5 ns of uncertainty the selection was changed in three places. The threshold search registers the counts of
+its bin before t* and the ties are formed, which takes one cycle from the result hold at the end of the pass, so O(b)
+is unchanged. The compaction runs the shift steps of the upper skip bits after the s3 register, and the write slots
+and base of the append are found one cycle ahead from the record count that s3 will see. The check-node path is
+again the latest by the estimate. At an ideal clock with wire loads by fan-out alone the same report misses the clock
+by 4.75 ns on the key store compaction of the first walk (``u_osd.u_select.record_count_q`` through the threshold
+unit's compaction of the kept keys to ``u_osd.u_select.record_q``), and the threshold search is no longer among its 40
+latest endpoints. That compaction must finish in the cycle of its tap, because the next tapped word reads the store in the
+following cycle. The estimate rests on the layout repair that synthesis assumes. Synthesis aims at the period less the
+uncertainty and spends spare time on area, so the layout estimate of the latest path stays near zero whatever the RTL
+gives. The layout build is routed with positive slack at both corners (``make pnr``), measured with 0.3 ns of
+uncertainty before this change. Separate synthesis runs of the units put the posterior unit with the shifter network
+at about 616,000 cells and the check-node array at about 311,000, so the instance is far larger than the planning
+figure of 400,000 cells.
 
 Latency budget
 --------------
