@@ -23,6 +23,8 @@ SIM_JOBS_OPTION = $(if $(SIM_JOBS),--jobs $(SIM_JOBS))
 
 all: header lint elab test
 
+# make coverage runs the Verilator tests, so make test leaves them out here
+ci: TEST_SIM = sim
 ci: header lint elab test coverage formal mutants
 
 # lint of every build: full, layout and reduced
@@ -43,7 +45,10 @@ header:
 elab:
 	$(ELAB_CMD) -f $(RTL_F)
 
-# reference model checks, model vectors, then the testbench in both simulators
+# reference model checks, model vectors, then the testbench in both simulators. TEST_SIM=sim leaves out the
+# Verilator runs, which CI takes from make coverage.
+TEST_SIM ?= verilator,sim
+
 test: model-test vectors sim-test
 
 model-test:
@@ -54,9 +59,10 @@ vectors:
 	$(PYTHON) -B dv/model/vectors.py $(VECTORS)
 
 sim-test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --vectors $(VECTORS) --seed $(SEED) $(SIM_JOBS_OPTION)
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/sim --sim $(TEST_SIM) --vectors $(VECTORS) --seed $(SEED) \
+		$(SIM_JOBS_OPTION)
 
-# planted faults of the units whose own tests pass
+# planted faults of the units whose own tests pass, after the equivalence proofs of the surviving rows
 mutants: vectors
 	$(PYTHON) -B dv/mutants/equivalence/prove.py --build $(BUILD)/equivalence
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --vectors $(VECTORS) $(SIM_JOBS_OPTION)

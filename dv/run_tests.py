@@ -2,12 +2,13 @@
 """Runs the top-level testbench tests in Verilator and in the simulator of IMB_SIM_CMD."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -310,13 +311,15 @@ def verilator_command(binary, test, seed, build, coverage, label):
     return command
 
 
-def sim_command(template, filelist, test, seed, folder, size="full"):
+def sim_command(template, filelist, test, seed, folder, size="full", cache=None):
     options = ""
     if test.name == "random_init":
         options = os.environ["IMB_SIM_RANDOM_INIT"].replace("{seed}", str(seed))
     plusargs = " ".join(shlex.quote(arg) for arg in test_plusargs(test, seed))
     text = template.replace("{filelist}", shlex.quote(str(filelist)))
     text = text.replace("{top}", test.unit[1] if test.unit else TOP).replace("{seed}", str(seed)).replace("{build}", shlex.quote(str(folder)))
+    if "{cache}" in text:
+        text = text.replace("{cache}", shlex.quote(str(cache or folder / "sim-cache")))
     if size == "netlist":
         options = (options + " " + os.environ.get("IMB_SIM_NETLIST_OPTIONS", "")).strip()
     if "{options}" in text:
@@ -348,6 +351,48 @@ def start_order(runs):
             group = 2
         return group, test.test_arg == "replay", -vector_bytes(test), index
     return sorted(range(len(runs)), key=key)
+
+
+class Job:
+    def __init__(self, action, needs=()):
+        self.action = action
+        self.needs = list(needs)
+        self.done = False
+        self.result = None
+        self.error = None
+
+
+def schedule(jobs, slots, report):
+    """Run the jobs on a number of slots, each as soon as the jobs it needs are done. A free slot takes the first
+    job in list order that is ready, so a model's runs start while another model still builds."""
+    waiting = list(jobs)
+    condition = threading.Condition()
+
+    def worker():
+        while True:
+            with condition:
+                while True:
+                    if not waiting:
+                        return
+                    job = next((job for job in waiting if all(need.done for need in job.needs)), None)
+                    if job:
+                        waiting.remove(job)
+                        break
+                    condition.wait()
+            try:
+                job.result = job.action(*[need.result for need in job.needs])
+            except Exception as error:
+                job.error = error
+            with condition:
+                job.done = True
+                condition.notify_all()
+            report(job)
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, slots))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
 
 def passed(code, log, unit=False):
@@ -433,7 +478,6 @@ def main():
     runs = []
     failures_to_build = []
     builds = []
-    builder = concurrent.futures.ThreadPoolExecutor(max_workers=1)
     for simulator in simulators:
         if simulator == "verilator":
             chosen = []
@@ -445,18 +489,20 @@ def main():
             left = len(tests) - len(chosen)
             if left:
                 print(f"verilator: {left} full-size tests not run (--verilator-size full runs them)")
-            # one build at a time, the full-size model first, while the runs of the models already built go on
-            binaries = {}
+            # the full-size model first, because its runs are the longest
+            models = {}
             for size in sorted({size for test, size in chosen if not test.unit}):
-                binaries[size] = builder.submit(build_verilator, build, size, args.filelist, args.coverage, args.jobs)
-                builds.append((f"verilator-{size}", binaries[size]))
+                models[size] = Job(lambda size=size: build_verilator(build, size, args.filelist, args.coverage,
+                                                                     args.jobs))
+                builds.append((f"verilator-{size}", models[size]))
             for test, size in chosen:
                 if test.unit:
-                    binary = builder.submit(build_verilator_unit, build, test, size, args.jobs, args.coverage)
-                    builds.append((f"verilator-{test.name}", binary))
-                    runs.append(("verilator", size, test, binary))
+                    model = Job(lambda test=test, size=size: build_verilator_unit(build, test, size, args.jobs,
+                                                                                  args.coverage))
+                    builds.append((f"verilator-{test.name}", model))
+                    runs.append(("verilator", size, test, model))
                 else:
-                    runs.append(("verilator", size, test, binaries[size]))
+                    runs.append(("verilator", size, test, models[size]))
         elif simulator == "sim":
             template = os.environ.get("IMB_SIM_CMD")
             if not template:
@@ -476,13 +522,18 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    def execute(item):
-        simulator, size, test, target = item
+    # The simulator keeps each compiled design in the cache folder. It is emptied first, so that an earlier
+    # checkout's designs do not pile up there.
+    cache = build / "sim-cache"
+    shutil.rmtree(cache, ignore_errors=True)
+    cache.mkdir()
+
+    def execute(item, target=None):
+        simulator, size, test, filelist = item
         label = f"{test.name}[{simulator}]"
         log = build / "logs" / f"{test.name}-{simulator}.log"
-        if isinstance(target, concurrent.futures.Future):
-            target = target.result()
-        if target is None:
+        if simulator == "verilator" and target is None:
+            log.write_text("runner: the Verilator model was not built\n")
             return label, test, False, 0.0, log
         if simulator == "sim" and test.name == "random_init" and not os.environ.get("IMB_SIM_RANDOM_INIT"):
             log.write_text("sim: IMB_SIM_RANDOM_INIT is not set, so the random initial state cannot be applied\n")
@@ -490,23 +541,60 @@ def main():
         if simulator == "verilator":
             command = verilator_command(target, test, args.seed, build, args.coverage, f"{test.name}-{simulator}")
         else:
-            command = sim_command(os.environ["IMB_SIM_CMD"], target, test, args.seed, build / "logs", size)
+            command = sim_command(os.environ["IMB_SIM_CMD"], filelist, test, args.seed, build / "logs", size, cache)
         code, seconds = run(command, log, args.timeout)
         return label, test, passed(code, log, bool(test.unit)), seconds, log
 
-    # started longest first and reported as they end, then listed in the order of the run list
+    # Every build goes first, then the first run of each design, then the runs longest first. A Verilator run
+    # waits for its model. A simulator run waits for the first run of its design, the shortest expected, which
+    # fills the cache, so that no two runs write one entry.
+    order = start_order(runs)
+    designs = {}
+    for index in order:
+        simulator, _, test, filelist = runs[index]
+        if simulator == "sim" and test.name != "random_init":
+            designs[index] = str(filelist)
+    leads = {design: index for index, design in designs.items()}
+    lead_jobs = {index: Job(lambda *_, item=runs[index]: execute(item)) for index in leads.values()}
+    jobs = [job for _, job in builds] + [lead_jobs[index] for index in order if index in lead_jobs]
+    run_jobs = {job: index for index, job in lead_jobs.items()}
+    for index in order:
+        if index in lead_jobs:
+            continue
+        simulator, _, _, target = runs[index]
+        if simulator == "verilator":
+            job = Job(lambda model, item=runs[index]: execute(item, model), [target])
+        else:
+            needs = [lead_jobs[leads[designs[index]]]] if index in designs else []
+            job = Job(lambda *_, item=runs[index]: execute(item), needs)
+        run_jobs[job] = index
+        jobs.append(job)
+
     started = time.time()
     outcomes = [None] * len(runs)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(execute, runs[index]): index for index in start_order(runs)}
-        for count, future in enumerate(concurrent.futures.as_completed(futures), start=1):
-            outcomes[futures[future]] = future.result()
-            label, test, ok, seconds, log = outcomes[futures[future]]
-            print(f"ended {count}/{len(runs)}: {label} {'passed' if ok else 'did not pass'} "
+    ended = []
+    lock = threading.Lock()
+
+    def report(job):
+        if job not in run_jobs:
+            return
+        simulator, size, test, _ = runs[run_jobs[job]]
+        outcome = job.result
+        if job.error is not None:
+            log = build / "logs" / f"{test.name}-{simulator}.log"
+            with open(log, "a") as handle:
+                handle.write(f"\nrunner: {job.error!r}\n")
+            outcome = (f"{test.name}[{simulator}]", test, False, 0.0, log)
+        with lock:
+            outcomes[run_jobs[job]] = outcome
+            ended.append(job)
+            label, _, ok, seconds, _ = outcome
+            print(f"ended {len(ended)}/{len(runs)}: {label} {'passed' if ok else 'did not pass'} "
                   f"({seconds:.0f} s, {time.time() - started:.0f} s from the start)", flush=True)
 
-    builder.shutdown()
-    failures_to_build = [name for name, binary in builds if binary.result() is None] + failures_to_build
+    # started longest first and reported as they end, then listed in the order of the run list
+    schedule(jobs, args.jobs, report)
+    failures_to_build = [name for name, job in builds if job.result is None] + failures_to_build
 
     results = []
     for label, test, ok, seconds, log in outcomes:
