@@ -3,9 +3,13 @@
 # structural elaboration check: latches, loops, undriven and multiply driven nets
 ELAB_CMD = gatesyn lint --top imb_top --rules chip --no-latches
 
-# event-driven simulator: compile and run one test
-IMB_SIM_CMD ?= poppy sim -f {filelist} --top {top} --seed {seed} {plusargs}
+# event-driven simulator: compile and run one test; the runner names the cache folder of compiled designs
+IMB_SIM_CMD ?= poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} {plusargs}
 export IMB_SIM_CMD
+
+# elaboration alone, the build check of a planted fault
+IMB_SIM_ELAB_CMD ?= poppy elab -f {filelist} --top {top}
+export IMB_SIM_ELAB_CMD
 
 # random two-state start of the design for the random-initial-state test
 IMB_SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module imb_top
