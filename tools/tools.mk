@@ -4,7 +4,7 @@
 ELAB_CMD = gatesyn lint --top imb_top --rules chip --no-latches
 
 # event-driven simulator: compile and run one test; the runner names the cache folder of compiled designs
-IMB_SIM_CMD ?= poppy sim --cache {cache} -f {filelist} --top {top} --seed {seed} {plusargs}
+IMB_SIM_CMD ?= poppy sim --cache {cache} --stop-after-errors 1 -f {filelist} --top {top} --seed {seed} {plusargs}
 export IMB_SIM_CMD
 
 # elaboration alone, the build check of a planted fault
