@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
-"""Apply each planted fault of the enabled units to a copy of the tree and run its tests.
+"""Apply each planted fault of the enabled units to a copy of the tree and run its catching test.
 
-A row is killed when one of its tests fails, the testbench's cycle watchdog included.
-A build error or a wall-clock time-out of the runner is no kill.
+A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a wall-clock
+time-out of the runner is no kill. Rows expected to survive (equivalent or waived) run every listed test.
 """
 import argparse
 import concurrent.futures
 import os
+import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -19,6 +21,9 @@ ENABLED = HERE / "enabled_units.txt"
 WAIVERS = HERE / "waivers.tsv"
 EQUIVALENT = HERE / "equivalent.txt"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
+
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests as runner  # noqa: E402
 
 
 def read_rows():
@@ -60,7 +65,32 @@ def apply(row, tree):
     return True
 
 
-def run_row(row, build, vectors):
+def designs(tests):
+    """File lists and top of every design that the tests compile in the simulator."""
+    units = {name: ([filelist], top) for name, filelist, top in runner.UNIT_TESTS}
+    found = []
+    for test in tests:
+        design = units.get(test, (runner.file_lists("full", []), runner.TOP))
+        if design not in found:
+            found.append(design)
+    return found
+
+
+def build_check(tests, tree, work):
+    """Elaborate the mutated copy of every design the tests compile. A failure here is a build error, never a kill."""
+    template = os.environ["IMB_SIM_ELAB_CMD"]
+    for number, (lists, top) in enumerate(designs(tests)):
+        filelist = work / f"elab{number}.f"
+        filelist.write_text("".join(f"-f {name}\n" for name in lists))
+        command = template.replace("{filelist}", shlex.quote(str(filelist))).replace("{top}", top)
+        result = subprocess.run(["bash", "-c", command], cwd=tree, capture_output=True, text=True)
+        if result.returncode != 0:
+            (work / "build.log").write_text(f"$ {command}\n{result.stdout}{result.stderr}")
+            return False
+    return True
+
+
+def run_row(row, build, vectors, every_test):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
     tree = work / "tree"
@@ -74,30 +104,36 @@ def run_row(row, build, vectors):
     if not apply(row, tree):
         return row, "line gone", "-"
 
-    # The build check stops loop unrolling, which finds no build error and took two thirds of its time.
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--unroll-count", "1",
-                           "-f", "rtl/imb.f", "--top-module", "imb_top"],
-                          cwd=tree, capture_output=True, text=True)
-    if lint.returncode != 0:
-        (work / "build.log").write_text(lint.stdout + lint.stderr)
+    tests = row["test"].split(",")
+    if not every_test:
+        tests = tests[:1]
+    if not build_check(tests, tree, work):
         return row, "no build", "-"
 
-    for test in row["test"].split(","):
-        log = work / f"{test}.log"
-        with open(log, "w") as handle:
-            result = subprocess.run(
-                [sys.executable, "dv/run_tests.py", "--build", str(work / "run"), "--sim", "sim",
-                 "--vectors", str(vectors), "--tests", test, "--jobs", "1", "--timeout", "900",
-                 "--known-issues", str(work / "none")],
-                cwd=tree, stdout=handle, stderr=subprocess.STDOUT)
-        text = log.read_text()
-        if "no test matches" in text:
-            continue
-        if "could not build" in text or "IMB_SIM_CMD is not set" in text:
-            return row, "no build", test
-        if "timed out after" in text:
-            return row, "time-out", test
-        if result.returncode != 0:
+    log = work / "run.log"
+    with open(log, "w") as handle:
+        subprocess.run(
+            [sys.executable, "-B", "dv/run_tests.py", "--build", str(work / "run"), "--sim", "sim",
+             "--vectors", str(vectors), "--tests", ",".join(tests), "--jobs", "1", "--timeout", "900",
+             "--known-issues", str(work / "none")],
+            cwd=tree, stdout=handle, stderr=subprocess.STDOUT)
+    text = log.read_text()
+
+    # the tree and the compiled design are large, the logs stay
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.rmtree(work / "run" / "sim-cache", ignore_errors=True)
+
+    if "IMB_SIM_CMD is not set" in text:
+        return row, "no build", "-"
+    states = dict((name, state) for state, name in re.findall(r"^(PASS|FAIL)\s+(\S+)\[sim\]", text, re.M))
+    missing = [test for test in tests if test not in states]
+    if missing:
+        return row, "no result", missing[0]
+    for test in tests:
+        if states[test] == "FAIL":
+            test_log = (work / "run" / "logs" / f"{test}-sim.log").read_text(errors="replace")
+            if "runner: timed out after" in test_log:
+                return row, "time-out", test
             return row, "killed", test
     return row, "survived", "-"
 
@@ -110,9 +146,10 @@ def main():
     parser.add_argument("--only", help="comma-separated row ids")
     args = parser.parse_args()
 
-    if not os.environ.get("IMB_SIM_CMD"):
-        print("mutants: IMB_SIM_CMD is not set, so no test can run")
-        return 1
+    for name in ("IMB_SIM_CMD", "IMB_SIM_ELAB_CMD"):
+        if not os.environ.get(name):
+            print(f"mutants: {name} is not set, so no row can run")
+            return 1
 
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -128,24 +165,29 @@ def main():
         print("mutants: no row of an enabled unit")
         return 1
 
-    # Rows expected to survive run every one of their tests, so they start first and do not end the run alone.
+    # rows expected to survive run every one of their tests, so they start first
     rows.sort(key=lambda row: row["id"] not in equivalent and row["id"] not in waivers)
 
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, state, test in pool.map(lambda row: run_row(row, build, vectors), rows):
+        expected = {row["id"]: row["id"] in equivalent or row["id"] in waivers for row in rows}
+        for row, state, test in pool.map(lambda row: run_row(row, build, vectors, expected[row["id"]]), rows):
             if state == "survived" and row["id"] in equivalent:
                 state = "equivalent"
             elif state == "survived" and row["id"] in waivers:
                 state = "waived"
+            elif state == "killed" and expected[row["id"]]:
+                state = "unexpected"
             print(f"{row['id']}  {row['unit']:12} {state:9} {test:24} {row['file']}:{row['line']}",
                   flush=True)
             outcomes.append(state)
 
     counts = {state: outcomes.count(state) for state in
-              ("killed", "equivalent", "survived", "waived", "no build", "line gone", "time-out")}
+              ("killed", "equivalent", "survived", "waived", "unexpected", "no build", "line gone", "time-out",
+               "no result")}
     print("mutants: " + ", ".join(f"{count} {state}" for state, count in counts.items()))
-    bad = counts["survived"] + counts["time-out"] + counts["line gone"]
+    # an equivalent or waived row that a test kills contradicts its proof or its reason
+    bad = sum(counts[state] for state in ("survived", "unexpected", "no build", "line gone", "time-out", "no result"))
     return 1 if bad else 0
 
 
