@@ -752,6 +752,21 @@ coverage and the planted faults side by side, with the parallel jobs of each set
 formal`` has one target per proof task and starts the longest tasks first. The script records the wall and CPU time
 of each target, the load at its start and the total in build/times.txt.
 
+Each Verilator model (reduced, full size and the two unit testbenches) is built once in a CI run, with coverage, by
+``make coverage``. The Verilator runs happen there only, and a run that fails there fails that target as it fails
+``make test``. The script runs ``make test
+TEST_SIM=sim``, which runs the model checks and every top-level and unit test in the event-driven simulator only
+(``make ci`` does the same). Outside CI a plain ``make test`` still runs the reduced-build tests in Verilator as well.
+The event-driven simulator compiles each design once per target and loads it for every further run of that design.
+
+The proofs and coverage each get as many parallel jobs as the machine has cores, and the tests and the planted faults
+half as many, at least one. On 2 cores the four targets thus start six jobs, and the proofs and coverage keep both
+cores busy after the tests and the planted faults end.
+
+Run on their own with two jobs on the shared 8-core machine (load average 20 to 33, vectors already written), ``make
+test TEST_SIM=sim`` passed 104 runs in 535 s of wall time and 888 s of CPU time, and ``make mutants`` took 673 s and
+938 s (Planted faults). Neither figure was taken at 2 cores or in a complete run of the script.
+
 The last complete run before the post-processor took 2,623 s on a loaded 8-core machine, and its CI run took 6,024 s.
 A CI run of the design with the post-processor passed lint, elab, the tests, coverage and the planted faults but
 failed ``make formal`` with no proof failing. Each proof task ran with the shared prefix of its ``.sby`` file, so the
@@ -833,12 +848,15 @@ Verilator release in use refuses them where a task reads a variable of another s
 Coverage run time
 ~~~~~~~~~~~~~~~~~
 
-The test runner starts the runs with the longest expected first: the random regression, then the full-size tests
-and replays, then the reduced-build runs and the unit testbenches. In each group the directed tests start before the
-replays, and the replays go by the size of their vector file. Each run is reported when it ends, and the results are
-listed in the order of the run list at the end. The Verilator models are built one at a time, the full-size model
-first, and the runs of a model start as soon as it is built, so the reduced and unit builds overlap the random
-regression.
+The test runner treats each model build and each run as a job on its ``--jobs`` slots. The builds come first, the
+full-size model ahead of the reduced one and the unit testbenches, and the runs follow with the longest expected
+first: the random regression, then the full-size tests and replays, then the reduced-build runs and the unit
+testbenches. In each group the directed tests start before the replays, and the replays go by the size of their
+vector file. A free slot takes the first job whose model is built, so the reduced-build runs and the unit
+testbenches start as soon as their models are built, while the full-size model still compiles. Each run is
+reported when it ends, and the results are listed in the order of the run list at the end. This order was checked
+with stand-in builds and runs of a few seconds. ``make coverage`` has not yet been run with it, so the figures below
+come from the runner before it.
 
 The full-size model of ``make coverage`` (and ``make random``) has its evaluation code compiled at -O1 and its slow
 (construction) code at -O0. The testbench's test program is a single coroutine of about 150,000 lines, which -O1 had
@@ -910,9 +928,17 @@ Planted faults
 --------------
 
 ``make mutants`` applies each row of dv/mutants/mutants.tsv (70 one-line faults, the first 30 drawn once with shuf,
-15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree and runs the tests named in its row
-until one fails. These are deliberate test bugs and never part of the design. A build error or a wall-clock time-out
-is no kill. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and every unit is listed.
+15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree. These are deliberate
+test bugs and never part of the design. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and
+every unit is listed. The equivalence proofs of the surviving rows (dv/mutants/equivalence) run first.
+
+Each copy is first elaborated by the event-driven simulator, with the file list and top of every design that the
+row's tests compile. A copy that does not elaborate ends as a build error, which is no kill and fails the target. A
+row is then run with its catching test, the first test of its test column, in the event-driven simulator, and it is
+killed when that test fails, the testbench's cycle watchdog included. A wall-clock time-out (900 s) is no kill. The
+other tests of the column are the tests drawn for the row and are not run for a row that is expected to be killed.
+The rows proved equivalent or waived run every test of their column, and the target fails when one of them is
+killed or when any other row survives.
 
 Before the post-processor, the CI run of the first 50 rows killed 43, five were proved equivalent and two were waived
 (2,012 s). Of the first 30 rows, 26 are killed, and four (M11, M16, M29 and M30) change only the reset value of a
@@ -1109,6 +1135,25 @@ equivalent or waived as before, and the run reached M61 after about 48 minutes, 
 stopped there. The 20 rows of the third draw took 17 minutes with three jobs in their own run, and the nine rows after
 M61 include the two survivors, which run all their tests, so the whole table takes about 55 to 60 minutes with two
 jobs.
+
+The catching tests were then chosen by running each row against the first test of its column alone, with the method
+above, on the shared machine at load average 55 to 85. Twelve rows survived their first test (M07, M13, M19, M26,
+M39, M46, M47, M54, M59, M61, M62 and M69), and five took 16 to 63 s to be killed by ``replay_random_bb`` (M02, M03,
+M18, M24 and M25), against 5 to 11 s for most rows. Each of these rows was run against other tests of its column, and
+some against ``smoke``, and the test that killed it soonest was moved to the front of the column. Two rows name a
+test that their column did not list before: ``smoke`` for M13 and ``replay_sliding_errors`` for M46. M10 stays with
+``replay_random_bb``, which killed it in 8 s once the simulator ended a run at its first error (Team tools). Before
+that an assertion failed in every cycle of its run, which took 403 s. The three tests that killed M46 did so at the
+watchdog, 181 to 315 s into the run, although a checker assertion had failed within 130 cycles. The run now ends at
+that assertion.
+
+With these columns ``make mutants`` (``SIM_JOBS=2``, vectors already written) took 673 s of wall time and 938 s of
+CPU time on the shared machine at load average 20 to 33, and every row ended as before: 62 killed, 6 equivalent and
+2 waived. The equivalence proofs, which run first, took 74 s of wall time in that run, and 323 s of wall time and
+79 s of CPU time when run alone at load average about 70. The catching test of a killed row took 10 s on average,
+compile included. The longest was M35, which ``replay_sliding_errors`` killed only at the watchdog (196 s). Run
+side by side afterwards, its four tests killed it in 82 to 185 s, ``sliding_overrun`` first, which now leads its
+column. The eight rows that are expected to survive make 28 test runs of 4 to 63 s each (499 s in all).
 
 Formal proofs
 -------------
