@@ -526,7 +526,8 @@ def main():
     # checkout's designs do not pile up there.
     cache = build / "sim-cache"
     shutil.rmtree(cache, ignore_errors=True)
-    cache.mkdir()
+    if "sim" in simulators:
+        cache.mkdir()
 
     def execute(item, target=None):
         simulator, size, test, filelist = item
