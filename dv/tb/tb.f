@@ -1,6 +1,8 @@
+dv/tb/tb_probe_if.sv
 dv/tb/tb_pkg.sv
 dv/tb/tb_bus_pkg.sv
 dv/tb/tb_lib_pkg.sv
+dv/tb/tb_env_pkg.sv
 dv/tb/tb_timing_pkg.sv
 dv/tb/tb_sliding_pkg.sv
 dv/tb/tb_apb_master.sv

@@ -1,6 +1,7 @@
 module tb_aggregator
   import imb_pkg::*;
   import tb_bus_pkg::*;
+  import tb_env_pkg::*;
 (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -11,11 +12,7 @@ module tb_aggregator
   output logic                   s_axis_tlast_o
 );
 
-  int unsigned beats_accepted = 0;
-  int unsigned stall_cycles = 0;
   int unsigned beat_stall = 0;
-  int unsigned max_beat_stall = 0;
-  longint unsigned cycle = 0;
   int unsigned presented_id = 0;
 
   initial begin
@@ -31,23 +28,18 @@ module tb_aggregator
     s_axis_tvalid_o = 1'b0;
   endfunction
 
-  function automatic void clear_stats();
-    beats_accepted = 0;
-    stall_cycles = 0;
-    max_beat_stall = 0;
-  endfunction
-
   function automatic bit head_presented();
     return tb_stream::queue_id.size() != 0 && tb_stream::queue_id[0] == presented_id;
   endfunction
 
   always @(posedge clk_i) begin
-    cycle <= cycle + 1;
+    tb_aggregator_state::cycle <= tb_aggregator_state::cycle + 1;
     if (rst_ni && s_axis_tvalid_o) begin
       if (s_axis_tready_i) begin
-        beats_accepted++;
+        tb_aggregator_state::beats_accepted++;
         tb_stream::accepted_count = presented_id + 1;
-        if (beat_stall > max_beat_stall) max_beat_stall = beat_stall;
+        if (beat_stall > tb_aggregator_state::max_beat_stall)
+          tb_aggregator_state::max_beat_stall = beat_stall;
         beat_stall = 0;
         if (head_presented()) begin
           void'(tb_stream::queue_data.pop_front());
@@ -57,7 +49,7 @@ module tb_aggregator
           void'(tb_stream::queue_id.pop_front());
         end
       end else begin
-        stall_cycles++;
+        tb_aggregator_state::stall_cycles++;
         beat_stall++;
       end
     end

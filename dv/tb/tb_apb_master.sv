@@ -1,6 +1,7 @@
 module tb_apb_master
   import imb_pkg::*;
   import tb_bus_pkg::*;
+  import tb_env_pkg::*;
 (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -25,8 +26,6 @@ module tb_apb_master
     PHASE_DONE
   } phase_e;
 
-  int unsigned wait_cycles = 0;
-  int unsigned max_wait = 0;
   int unsigned current_id = 0;
   int unsigned waited = 0;
   phase_e phase = PHASE_IDLE;
@@ -55,8 +54,8 @@ module tb_apb_master
         tb_apb::result_rdata[current_id] = prdata_i;
         tb_apb::result_error[current_id] = pslverr_i;
         tb_apb::complete_count = current_id + 1;
-        wait_cycles += waited;
-        if (waited > max_wait) max_wait = waited;
+        tb_apb_state::wait_cycles += waited;
+        if (waited > tb_apb_state::max_wait) tb_apb_state::max_wait = waited;
         phase = PHASE_DONE;
       end else begin
         waited++;

@@ -4,9 +4,11 @@ package tb_bus_pkg;
   import tb_pkg::*;
 
   // the testbench top raises tick one time unit after every rising edge, so that waiting code
-  // sees the handshakes of that edge and queues the next request before the falling edge
+  // sees the handshakes of that edge and queues the next request before the falling edge, and
+  // raises rise at the edge itself
   class tb_clock;
     static event tick;
+    static event rise;
     static longint unsigned cycle = 0;
     static bit reset_n = 1'b0;
 

@@ -1,6 +1,7 @@
 module tb_scoreboard
   import imb_pkg::*;
   import tb_bus_pkg::*;
+  import tb_env_pkg::*;
 (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -10,20 +11,9 @@ module tb_scoreboard
   input  logic                   m_axis_tlast_i
 );
 
-  logic [63:0] received[$];
-  longint unsigned received_cycle[$];
-  int unsigned matched = 0;
-  int unsigned mismatched = 0;
-  int unsigned timeouts = 0;
-  int unsigned frame_errors = 0;
   longint unsigned cycle = 0;
 
   always @(posedge clk_i) cycle <= cycle + 1;
-
-  function automatic void clear_received();
-    received.delete();
-    received_cycle.delete();
-  endfunction
 
   // rules every decision beat obeys whatever the job
   function automatic void check_rules(input logic [63:0] data);
@@ -51,23 +41,23 @@ module tb_scoreboard
 
   always @(posedge clk_i) begin
     if (rst_ni && m_axis_tvalid_i && m_axis_tready_i) begin
-      received.push_back(m_axis_tdata_i);
-      received_cycle.push_back(cycle);
+      tb_scoreboard_state::received.push_back(m_axis_tdata_i);
+      tb_scoreboard_state::received_cycle.push_back(cycle);
       check_rules(m_axis_tdata_i);
       if (!m_axis_tlast_i) tb_pkg::tb_error("decision: TLAST low");
-      if (m_axis_tdata_i[11:10] == STATUS_TIMEOUT) timeouts++;
-      if (m_axis_tdata_i[11:10] == STATUS_FRAME_ERROR) frame_errors++;
+      if (m_axis_tdata_i[11:10] == STATUS_TIMEOUT) tb_scoreboard_state::timeouts++;
+      if (m_axis_tdata_i[11:10] == STATUS_FRAME_ERROR) tb_scoreboard_state::frame_errors++;
       if (tb_expect::pending() == 0) begin
         tb_pkg::tb_error($sformatf("decision: unexpected beat %s", tb_pkg::beat_text(m_axis_tdata_i)));
-        mismatched++;
+        tb_scoreboard_state::mismatched++;
       end else begin
         if (((m_axis_tdata_i ^ tb_expect::expected_data[0]) & tb_expect::expected_mask[0]) == 0) begin
-          matched++;
+          tb_scoreboard_state::matched++;
         end else if (tb_expect::has_other[0]
                      && (((m_axis_tdata_i ^ tb_expect::other_data[0]) & tb_expect::other_mask[0]) == 0)) begin
-          matched++;
+          tb_scoreboard_state::matched++;
         end else begin
-          mismatched++;
+          tb_scoreboard_state::mismatched++;
           tb_pkg::tb_error($sformatf("decision mismatch\n  seen     %h %s\n  expected %h %s mask %h",
                                      m_axis_tdata_i, tb_pkg::beat_text(m_axis_tdata_i),
                                      tb_expect::expected_data[0], tb_pkg::beat_text(tb_expect::expected_data[0]),

@@ -1,13 +1,11 @@
 module tb_sequencer
   import tb_pkg::*;
+  import tb_env_pkg::*;
 (
   input  logic clk_i,
   input  logic rst_ni,
   output logic m_axis_tready_o
 );
-
-  ready_mode_e mode = READY_ALWAYS;
-  int unsigned ready_percent = 50;
 
   initial m_axis_tready_o = 1'b0;
 
@@ -15,9 +13,9 @@ module tb_sequencer
     if (!rst_ni) begin
       m_axis_tready_o <= 1'b0;
     end else begin
-      case (mode)
+      case (tb_sequencer_state::mode)
         READY_ALWAYS: m_axis_tready_o <= 1'b1;
-        READY_RANDOM: m_axis_tready_o <= (tb_pkg::rand_range(1, 100) <= ready_percent);
+        READY_RANDOM: m_axis_tready_o <= (tb_pkg::rand_range(1, 100) <= tb_sequencer_state::ready_percent);
         default: m_axis_tready_o <= 1'b0;
       endcase
     end

@@ -1,6 +1,7 @@
 module tb_stall_driver
   import tb_pkg::*;
   import tb_bus_pkg::*;
+  import tb_env_pkg::*;
 ();
 
   // stalls of the decision stream on top of the sequencer's random ready
@@ -11,10 +12,10 @@ module tb_stall_driver
   longint unsigned stalled_cycles = 0;
 
   task automatic stall(input int unsigned length);
-    tb_top.u_sequencer.mode = READY_STALLED;
+    tb_sequencer_state::mode = READY_STALLED;
     tb_clock::wait_cycles(length);
     stalled_cycles += length;
-    if (tb_top.u_sequencer.mode == READY_STALLED) tb_top.u_sequencer.mode = READY_RANDOM;
+    if (tb_sequencer_state::mode == READY_STALLED) tb_sequencer_state::mode = READY_RANDOM;
   endtask
 
   // acts only while the sequencer is in random mode, so the end of a test runs unstalled
@@ -23,7 +24,7 @@ module tb_stall_driver
       void'($value$plusargs("STALL_MAX=%d", long_max));
       forever begin
         tb_clock::wait_cycles(rand_range(20, 400));
-        if (tb_top.u_sequencer.mode == READY_RANDOM && rand_range(1, 100) <= stall_percent) begin
+        if (tb_sequencer_state::mode == READY_RANDOM && rand_range(1, 100) <= stall_percent) begin
           if (rand_range(1, 8) == 1) begin
             long_stalls++;
             stall(rand_range(200, long_max));

@@ -3,9 +3,17 @@ module tb_top;
   import imb_pkg::*;
   import tb_pkg::*;
   import tb_bus_pkg::*;
+  import tb_env_pkg::*;
+  import tb_tests_flow_pkg::tb_tests_flow;
+  import tb_tests_control_pkg::tb_tests_control;
+  import tb_tests_ports_pkg::tb_tests_ports;
+  import tb_tests_timing_pkg::tb_tests_timing;
+  import tb_tests_sliding_pkg::tb_tests_sliding;
+  import tb_tests_osd_pkg::tb_tests_osd;
+  import tb_tests_cover_pkg::tb_tests_cover;
+  import tb_tests_gaps_pkg::tb_tests_gaps;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b1;
 
   logic psel;
   logic penable;
@@ -32,6 +40,15 @@ module tb_top;
 
   always #5 clk = ~clk;
 
+  // block reset and the ports that tests read
+  tb_probe_if probe ();
+
+  assign probe.irq = irq;
+  assign probe.s_axis_tready = s_axis_tready;
+  assign probe.m_axis_tvalid = m_axis_tvalid;
+
+  always @(posedge clk) -> tb_clock::rise;
+
   always @(posedge clk) begin
     #1;
     tb_clock::cycle++;
@@ -40,7 +57,7 @@ module tb_top;
 
   imb_top u_dut (
     .clk_i          (clk),
-    .rst_ni         (rst_n),
+    .rst_ni         (probe.rst_n),
     .psel_i         (psel),
     .penable_i      (penable),
     .pwrite_i       (pwrite),
@@ -65,7 +82,7 @@ module tb_top;
 
   tb_apb_master u_apb (
     .clk_i    (clk),
-    .rst_ni   (rst_n),
+    .rst_ni   (probe.rst_n),
     .psel_o   (psel),
     .penable_o(penable),
     .pwrite_o (pwrite),
@@ -80,7 +97,7 @@ module tb_top;
 
   tb_aggregator u_aggregator (
     .clk_i          (clk),
-    .rst_ni         (rst_n),
+    .rst_ni         (probe.rst_n),
     .s_axis_tvalid_o(s_axis_tvalid),
     .s_axis_tready_i(s_axis_tready),
     .s_axis_tdata_o (s_axis_tdata),
@@ -90,13 +107,13 @@ module tb_top;
 
   tb_sequencer u_sequencer (
     .clk_i          (clk),
-    .rst_ni         (rst_n),
+    .rst_ni         (probe.rst_n),
     .m_axis_tready_o(m_axis_tready)
   );
 
   tb_scoreboard u_scoreboard (
     .clk_i          (clk),
-    .rst_ni         (rst_n),
+    .rst_ni         (probe.rst_n),
     .m_axis_tvalid_i(m_axis_tvalid),
     .m_axis_tready_i(m_axis_tready),
     .m_axis_tdata_i (m_axis_tdata),
@@ -105,7 +122,7 @@ module tb_top;
 
   tb_latency_meter u_latency (
     .clk_i          (clk),
-    .rst_ni         (rst_n),
+    .rst_ni         (probe.rst_n),
     .s_axis_tvalid_i(s_axis_tvalid),
     .s_axis_tready_i(s_axis_tready),
     .s_axis_tlast_i (s_axis_tlast),
@@ -115,7 +132,7 @@ module tb_top;
 
   tb_throughput_meter u_throughput (
     .clk_i          (clk),
-    .rst_ni         (rst_n),
+    .rst_ni         (probe.rst_n),
     .s_axis_tvalid_i(s_axis_tvalid),
     .s_axis_tready_i(s_axis_tready),
     .s_axis_tlast_i (s_axis_tlast),
@@ -125,7 +142,7 @@ module tb_top;
 
   tb_port_sva u_port_sva (
     .clk_i          (clk),
-    .rst_ni         (rst_n),
+    .rst_ni         (probe.rst_n),
     .psel_i         (psel),
     .penable_i      (penable),
     .paddr_i        (paddr),
@@ -148,43 +165,25 @@ module tb_top;
 
   tb_stall_driver u_stalls ();
 
-  tb_tests_flow u_flow ();
+  tb_ports_monitor u_ports_monitor ();
 
-  tb_tests_control u_control ();
+  tb_timing_monitor u_timing_monitor ();
 
-  tb_tests_ports u_ports ();
+  tb_cover_monitor u_cover_monitor ();
 
-  tb_tests_timing u_timing ();
-
-  tb_tests_sliding u_sliding ();
-
-  tb_tests_osd u_osd ();
-
-  tb_tests_cover u_cover ();
-
-  tb_tests_gaps u_gaps ();
-
-  // asserted at any point of a cycle, released just after a rising edge; the bus models drive
-  // at the falling edge, so an access or beat queued on return lands in the first cycle after reset
-  task automatic apply_reset(input int unsigned hold, input int unsigned phase);
-    if (phase != 0) #(phase);
-    rst_n = 1'b0;
-    tb_clock::reset_n = 1'b0;
-    tb_expect::clear();
+  // the bus models drop their requests when a test asserts reset
+  always @(tb_reset::asserted) begin
     u_apb.idle();
     u_aggregator.idle();
-    repeat (hold) @(posedge clk);
-    tb_expect::clear();
-    rst_n <= 1'b1;
-    tb_clock::reset_n = 1'b1;
-  endtask
+  end
 
   function automatic void dump_state();
     tb_info($sformatf("s_axis valid %b ready %b last %b user %h, m_axis valid %b ready %b",
                       s_axis_tvalid, s_axis_tready, s_axis_tlast, s_axis_tuser, m_axis_tvalid, m_axis_tready));
     tb_info($sformatf("apb sel %b enable %b ready %b addr %h", psel, penable, pready, paddr));
     tb_info($sformatf("%0d decisions pending, %0d received, %0d beats accepted", tb_expect::pending(),
-                      u_scoreboard.received.size(), u_aggregator.beats_accepted));
+                      tb_scoreboard_state::received.size(),
+                      tb_aggregator_state::beats_accepted));
   endfunction
 
   initial begin
@@ -196,6 +195,7 @@ module tb_top;
     longint unsigned watchdog;
     bit found;
 
+    tb_probe::dut = probe;
     if (!$value$plusargs("TEST=%s", test)) test = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("GAPS=%d", gaps)) gaps = 3;
@@ -206,9 +206,9 @@ module tb_top;
 
     // a falling edge after time zero, so that every flop sees the reset as an event
     #1;
-    rst_n = 1'b0;
+    probe.rst_n = 1'b0;
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    probe.rst_n <= 1'b1;
     tb_clock::reset_n = 1'b1;
     @(posedge clk);
 
@@ -218,30 +218,30 @@ module tb_top;
         tb_error("replay: no +VECTORS file given");
       end else begin
         tb_stream::gap_max = gaps;
-        u_sequencer.ready_percent = ready_percent;
-        u_sequencer.mode = (ready_percent >= 100) ? READY_ALWAYS : READY_RANDOM;
+        tb_sequencer_state::ready_percent = ready_percent;
+        tb_sequencer_state::mode = (ready_percent >= 100) ? READY_ALWAYS : READY_RANDOM;
         u_player.play(vectors);
       end
     end else begin
-      u_flow.run(test, found);
-      if (!found) u_control.run(test, found);
-      if (!found) u_ports.run(test, found);
-      if (!found) u_timing.run(test, found);
-      if (!found) u_sliding.run(test, found);
-      if (!found) u_osd.run(test, found);
-      if (!found) u_cover.run(test, found);
-      if (!found) u_gaps.run(test, found);
+      tb_tests_flow::run(test, found);
+      if (!found) tb_tests_control::run(test, found);
+      if (!found) tb_tests_ports::run(test, found);
+      if (!found) tb_tests_timing::run(test, found);
+      if (!found) tb_tests_sliding::run(test, found);
+      if (!found) tb_tests_osd::run(test, found);
+      if (!found) tb_tests_cover::run(test, found);
+      if (!found) tb_tests_gaps::run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
     end
 
     // nothing may follow the last expected decision
-    u_sequencer.mode = READY_ALWAYS;
+    tb_sequencer_state::mode = READY_ALWAYS;
     repeat (300) @(posedge clk);
     if (tb_expect::pending() != 0)
       tb_error($sformatf("%0d expected decisions never arrived", tb_expect::pending()));
     tb_info($sformatf("%0d decisions matched, %0d mismatched, %0d timeouts, %0d frame errors",
-                      u_scoreboard.matched, u_scoreboard.mismatched, u_scoreboard.timeouts,
-                      u_scoreboard.frame_errors));
+                      tb_scoreboard_state::matched, tb_scoreboard_state::mismatched,
+                      tb_scoreboard_state::timeouts, tb_scoreboard_state::frame_errors));
     if (error_count == 0) begin
       $display("TEST PASSED: %s", test);
       $finish;
