@@ -4,7 +4,6 @@
 import argparse
 import concurrent.futures
 import os
-import re
 import shlex
 import subprocess
 import sys
@@ -96,13 +95,10 @@ VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--output-split", "3000",
 ]
-# the reduced and unit models run short tests, so their compile is kept short
-VERILATOR_MAKEFLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-# The full-size model runs the long tests and the random regression, and at -O1 it runs five to eight times as
-# fast as at -O0. A source with a coroutine longer than COROUTINE_LINES is moved to the slow code at -O0, because
-# the test program is one coroutine of about 150,000 lines that -O1 had not compiled after 20 minutes.
-FULL_MAKEFLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
-COROUTINE_LINES = 20000
+# every model at -O1; -O2 does not pay, because the design's evaluation functions of up to 150,000 lines
+# compile far slower at -O2 and the reduced runs take under a second each
+VERILATOR_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+FULL_MAKEFLAGS = ["OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1"]
 
 # random-geometry regression: replayed at full size in Verilator only, with random backpressure and stalls
 RANDOM_PLUSARGS = ["+BP=75", "+GAPS=2", "+STALLS=30", "+STALL_MAX=3000", "+WATCHDOG=200000000"]
@@ -208,59 +204,12 @@ def build_verilator(build, size, extra, coverage, jobs):
         code, _ = run(command, folder / "build.log", timeout=3600)
         if code == 0:
             make = ["make", "-C", str(folder), "-f", "Vtb_top.mk", "-j", str(jobs)] + FULL_MAKEFLAGS
-            code, _ = run(make + coroutine_classes(folder), folder / "compile.log", timeout=3600)
+            code, _ = run(make, folder / "compile.log", timeout=3600)
     else:
         code, _ = run(command + ["-MAKEFLAGS", VERILATOR_MAKEFLAGS], folder / "build.log", timeout=3600)
     seconds = time.time() - started
     print(f"build verilator {size}: {'ok' if code == 0 else 'FAILED'} ({seconds:.0f} s)", flush=True)
     return folder / "Vtb_top" if code == 0 else None
-
-
-def long_coroutine(path):
-    """Whether a generated source defines a coroutine longer than COROUTINE_LINES."""
-    first = None
-    with open(path, errors="replace") as handle:
-        for number, line in enumerate(handle):
-            if line.startswith("VlCoroutine "):
-                first = number
-            elif first is not None and line.startswith("}"):
-                if number - first > COROUTINE_LINES:
-                    return True
-                first = None
-    return False
-
-
-def coroutine_classes(folder):
-    """Make variables that move every generated source with a long coroutine from the fast to the slow code.
-    A source compiled within a group file is taken out of its group."""
-    lists = {"VM_CLASSES_FAST": [], "VM_CLASSES_SLOW": []}
-    current = None
-    for line in (folder / "Vtb_top_classes.mk").read_text().splitlines():
-        words = line.split()
-        if words and words[0] in lists:
-            current = lists[words[0]]
-        elif current is not None and words and words[0] != "\\":
-            current.append(words[0])
-        else:
-            current = None
-
-    fast, moved = [], []
-    for name in lists["VM_CLASSES_FAST"]:
-        source = folder / f"{name}.cpp"
-        text = source.read_text(errors="replace")
-        members = re.findall(r'^#include "(\S+)\.cpp"$', text, re.M)
-        if not members and "// slow code: " not in text:
-            (moved if long_coroutine(source) else fast).append(name)
-            continue
-        # the group file keeps a line for each source taken out, in case verilation is skipped next time
-        fast.append(name)
-        taken = [member for member in members if long_coroutine(folder / f"{member}.cpp")]
-        for member in taken:
-            text = text.replace(f'#include "{member}.cpp"\n', f"// slow code: {member}.cpp\n")
-        if taken:
-            source.write_text(text)
-        moved += re.findall(r"^// slow code: (\S+)\.cpp$", text, re.M)
-    return [f"VM_CLASSES_FAST={' '.join(fast)}", f"VM_CLASSES_SLOW={' '.join(moved + lists['VM_CLASSES_SLOW'])}"]
 
 
 def build_verilator_unit(build, test, size, jobs, coverage):
