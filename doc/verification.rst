@@ -386,6 +386,23 @@ occupancy of the two-entry input slice. The same testbench runs in the event-dri
 unit testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their
 own.
 
+Each group of tests is a class in a package of its own (dv/tb/tb_tests_*.sv), and each test is a static task of that
+class. tb_top selects the test named by the ``+TEST`` plusarg and runs it. The tests reach the bus models only through
+the request queues of tb_bus_pkg, which the APB master and the aggregator poll, and the monitors only through
+tb_env_pkg. The sequencer, the scoreboard, the latency and throughput meters, the aggregator and the APB master keep
+there, as static members of one class each, every variable that a test reads or sets. A probe interface in tb_top
+holds the block reset and copies of the ports that tests read (``irq_o``, ``s_axis_tready_o``, ``m_axis_tvalid_o``),
+and tb_env_pkg keeps a virtual interface to it. A test resets the block with ``tb_reset::apply``, which drives the
+probe's reset, and tb_top then empties the queues of the bus models. The checks of a test group that sample signals
+at every clock edge, among them the port checks and the cover point on the ingest checker's inputs, stay in a monitor
+module beside the group's package, which writes what its tests read into the package's class. Only these modules and
+the watchdog read signals by hierarchical name. Verilator compiles every test and helper task as a coroutine of its
+own, because no task reads another scope. Tests that wait for a clock edge wait for the events of ``tb_clock``,
+because Verilator evaluates the edge of a virtual interface signal before tb_top sets the handle, and stops on a null
+handle. Every test and replay of ``make test`` gave the same result and the same INFO lines (cycle stamps, decision
+counts and measured latencies) in the event-driven simulator before and after the tests became class tasks (104 runs
+at seed 1).
+
 .. list-table:: Tests run by ``make test``
    :header-rows: 1
 
@@ -825,10 +842,11 @@ The runs miss the half-hour aim by far. The full convergence proof at Z 3 is the
 each run, with 2,398 s of process time in 4,953 s of wall time in the first run. Most of the time of ``make test`` is
 the build of the reduced-build Verilator model (1,789 s in the first run and 1,018 s in the final one, against a whole
 target of 483 s in the failed CI run). Coverage used less than half the CPU time of the runs before, because the
-full-size model now runs at -O1, but its build took 2,934 s and 1,948 s of wall time. The testbench's test program is
-one coroutine in the generated C++ (404,000 lines at full size, 271,000 at the reduced build), whose compile at -O0 is
-bound to one core and took over 680 s of CPU time at full size. Tasks that are not inlined would split it, but the
-Verilator release in use refuses them where a task reads a variable of another scope, which the tests do.
+full-size model now runs at -O1, but its build took 2,934 s and 1,948 s of wall time. The testbench's test program was
+then one coroutine in the generated C++ (404,000 lines at full size, 271,000 at the reduced build), whose compile at
+-O0 was bound to one core and took over 680 s of CPU time at full size. The tests have since become static tasks of
+package classes (Testbenches), which Verilator compiles as one coroutine each, and every model is built at -O1
+(Coverage run time).
 
 Coverage run time
 ~~~~~~~~~~~~~~~~~
@@ -840,14 +858,41 @@ listed in the order of the run list at the end. The Verilator models are built o
 first, and the runs of a model start as soon as it is built, so the reduced and unit builds overlap the random
 regression.
 
-The full-size model of ``make coverage`` (and ``make random``) has its evaluation code compiled at -O1 and its slow
-(construction) code at -O0. The testbench's test program is a single coroutine of about 150,000 lines, which -O1 had
-not compiled after 20 minutes, so the runner moves every generated source with a coroutine longer than 20,000
-lines to the slow code. The reduced and unit models stay at -O0, because their runs take 67 s of CPU time in all. The
-figures below were measured on the shared 8-core machine at load 5 to 15, with at most two jobs of their own, and with
-coverage on. A cycle is one period of the testbench clock, which is 10 units of the time stamps in the logs.
+Every Verilator model (the reduced and full-size designs and the unit testbenches) is compiled at -O1, its
+evaluation and its construction code alike. The largest coroutine of the generated C++ is now one test of about 800
+lines (181 coroutines at full size), and the longest functions are the design's own evaluation functions (148,000
+lines at full size, 11,000 at the reduced build). -O2 is not used, for the reason given below the table. The
+figures of the table were measured on the shared 8-core machine at load average 70 to 85, with one compile job and
+one output group. The full-size build takes 780 s of CPU time, nearly all of it in the design's own evaluation and
+construction code (2.1 million lines of C++ in 488 files), so splitting the test program saves little CPU time. What
+it changes is that no single file holds the compile back, so that it can spread over the runner's jobs, which was
+not measured with more than one job. A cycle is one period of the testbench clock, which is 10 units of the time stamps in the logs.
 
-.. list-table:: Full-size coverage model of ``make coverage`` by compile level
+.. list-table:: Verilator builds at -O1, tests as class tasks
+   :header-rows: 1
+
+   * - Build
+     - Verilation, CPU time
+     - C++ compile, CPU time
+     - Wall time
+   * - reduced build, as in ``make test``
+     - 12.8 s
+     - 116 s
+     - 739 s
+   * - full size, as in ``make coverage`` but without coverage
+     - 144 s
+     - 636 s
+     - 2,467 s
+   * - unit testbenches, shifter and check-node array
+     - not measured apart
+     - 25.5 s and 38.4 s
+     - 30 s and 53 s
+
+The earlier figures below were measured with the test program as one coroutine, with coverage on, at load 5 to 15.
+The reduced and unit models were then built at -O0, and the reduced build of ``make test`` took 1,018 s of wall time in
+the final CI run.
+
+.. list-table:: Full-size coverage model of ``make coverage`` by compile level, test program as one coroutine
    :header-rows: 1
 
    * - Step
@@ -878,10 +923,9 @@ coverage on. A cycle is one period of the testbench clock, which is 10 units of 
      - 47 to 60
      - 270 to 500
 
-Run side by side, osd_latency took 160.5 s at -O0 and 31.1 s at -O1. At 8 jobs the compile of either level is
-bounded by the test program's file, so the two builds take about the same wall time (about 220 s on an idle machine,
-verilation included). -O2 was not pursued, because one evaluation function of 194,000 lines, which -O1 compiles in
-20 s, had not compiled at -O2 after 14 minutes. The coverage data of smoke, osd_latency and
+Run side by side, osd_latency took 160.5 s at -O0 and 31.1 s at -O1. -O2 was not pursued, because one evaluation
+function of 194,000 lines, which -O1 compiles in 20 s, had not compiled at -O2 after 14 minutes, and the design's
+evaluation functions are still of that size. The coverage data of smoke, osd_latency and
 replay_full_size are the same at both levels, point for point and count for count (3,745 points). In the CI run of
 the table above the eight seeds took 1,484 to 2,308 s of CPU time at -O0 for 81,861 to 135,765 cycles. Seed 4 ran 8.5
 times as fast at -O1. If the other seeds gain as much, they take 175 to 270 s at -O1, and at the gain of the directed
