@@ -861,12 +861,13 @@ regression.
 Every Verilator model (the reduced and full-size designs and the unit testbenches) is compiled at -O1, its
 evaluation and its construction code alike. The largest coroutine of the generated C++ is now one test of about 800
 lines (181 coroutines at full size), and the longest functions are the design's own evaluation functions (148,000
-lines at full size, 11,000 at the reduced build). -O2 is not used, for the reason given below the table. The
-figures of the table were measured on the shared 8-core machine at load average 70 to 85, with one compile job and
-one output group. The full-size build takes 780 s of CPU time, nearly all of it in the design's own evaluation and
-construction code (2.1 million lines of C++ in 488 files), so splitting the test program saves little CPU time. What
-it changes is that no single file holds the compile back, so that it can spread over the runner's jobs, which was
-not measured with more than one job. A cycle is one period of the testbench clock, which is 10 units of the time stamps in the logs.
+lines at full size, 11,000 at the reduced build). -O2 is not used, for the reason given below the tables. The
+figures of the table were measured on the shared 8-core machine, with one compile job and one output group, by the
+test runner with ``--tests smoke,latency``, the builds of ``make coverage`` with ``--coverage``. The full-size build
+takes 780 s of CPU time, and 1,007 s with coverage, nearly all of it in the design's own evaluation and construction
+code (2.1 million lines of C++ in 488 files), so splitting the test program saves little CPU time. What it changes is
+that no single file holds the compile back, so that it can spread over the runner's jobs, which was not measured with
+more than one job. A cycle is one period of the testbench clock, which is 10 units of the time stamps in the logs.
 
 .. list-table:: Verilator builds at -O1, tests as class tasks
    :header-rows: 1
@@ -875,18 +876,31 @@ not measured with more than one job. A cycle is one period of the testbench cloc
      - Verilation, CPU time
      - C++ compile, CPU time
      - Wall time
+     - Load average
    * - reduced build, as in ``make test``
-     - 12.8 s
-     - 116 s
-     - 739 s
-   * - full size, as in ``make coverage`` but without coverage
+     - 9.3 s
+     - 103 s
+     - 176 s
+     - 17 to 20
+   * - full size, without coverage
      - 144 s
      - 636 s
      - 2,467 s
+     - 70 to 85
+   * - full size, as in ``make coverage``
+     - 124 s
+     - 883 s
+     - 1,214 s
+     - 16 to 27
    * - unit testbenches, shifter and check-node array
      - not measured apart
      - 25.5 s and 38.4 s
      - 30 s and 53 s
+     - about 20
+
+Every reduced-build test and replay (58 runs), every full-size test and replay (44 runs) and both unit testbenches
+passed in Verilator on models built this way. The full-size runs gave the same INFO lines as in the event-driven
+simulator.
 
 The earlier figures below were measured with the test program as one coroutine, with coverage on, at load 5 to 15.
 The reduced and unit models were then built at -O0, and the reduced build of ``make test`` took 1,018 s of wall time in
