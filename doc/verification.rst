@@ -882,6 +882,11 @@ more than one job. A cycle is one period of the testbench clock, which is 10 uni
      - 103 s
      - 176 s
      - 17 to 20
+   * - reduced build, as in ``make coverage``
+     - 9.2 s
+     - 144 s
+     - 155 s
+     - about 10
    * - full size, without coverage
      - 144 s
      - 636 s
