@@ -19,6 +19,8 @@ rtl/imb_osd_elim.sv
 rtl/imb_osd_sweep.sv
 rtl/imb_osd.sv
 rtl/imb_core_osd.sv
+rtl/imb_core_init.sv
+rtl/imb_core_control.sv
 rtl/imb_core.sv
 rtl/imb_ingest_slice.sv
 rtl/imb_ingest.sv

@@ -414,4 +414,65 @@ package imb_pkg;
     osd_cand_t [OSD_GROUP-1:0] cand;
   } osd_group_t;
 
+  // decoder core: job state and the interfaces between its units
+  typedef enum logic [2:0] {
+    CORE_IDLE,
+    CORE_INIT,
+    CORE_DECODE,
+    CORE_FINISH,
+    CORE_DRAIN,
+    CORE_TOKEN,
+    CORE_OSD
+  } core_state_e;
+
+  // job held from its descriptor to its token
+  typedef struct packed {
+    job_desc_t  desc;
+    bank_cfg_t  cfg;
+    lane_mask_t lane_valid;
+  } core_job_t;
+
+  // events and states of the job state machine
+  typedef struct packed {
+    logic load;
+    logic start;
+    logic expired;
+    logic cancel;
+    logic stop;
+    logic cap;
+    logic sweep;
+    logic osd_take;
+    logic init;
+    logic drain;
+    logic osd;
+  } core_step_t;
+
+  // verdict of the convergence unit on an iteration or the check-only sweep
+  typedef struct packed {
+    logic valid;
+    logic converged;
+    logic sweep;
+    logic [ITER_W-1:0] iter;
+  } core_verdict_t;
+
+  typedef struct packed {
+    logic done;
+    logic zero_window;
+  } core_init_t;
+
+  // posterior write of the initialization and the fill
+  typedef struct packed {
+    logic valid;
+    logic [COL_W-1:0] col;
+    post_word_t word;
+  } post_init_t;
+
+  // post-processor result of the window in the core
+  typedef struct packed {
+    logic done;
+    logic solved;
+    logic [OSD_COST_W-1:0] cost;
+    logic [CORRECTION_W-1:0] correction;
+  } core_osd_window_t;
+
 endpackage
