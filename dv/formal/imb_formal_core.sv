@@ -811,9 +811,9 @@ module imb_formal_core
     // The front end does not resolve an enum member through a hierarchical
     // name, so states are compared by their encoding (core idle 0, finish 3 and
     // token 5, scheduler idle 0).
-    assign core_idle = (u_core.state_q == 3'd0);
-    assign core_hold = (u_core.state_q == 3'd3)
-                       || ((u_core.state_q == 3'd5) && (u_core.token_q.status == STATUS_DECODED));
+    assign core_idle = (u_core.u_control.state_q == 3'd0);
+    assign core_hold = (u_core.u_control.state_q == 3'd3)
+                       || ((u_core.u_control.state_q == 3'd5) && (u_core.u_control.token_q.status == STATUS_DECODED));
     assign pipe_empty = !u_core.sched_core_valid_s1 && !u_core.valid_s2_q && !u_core.valid_s3_q
                         && !u_core.valid_s4_q && !u_core.u_cn_array.cn_valid_s3_q
                         && !u_core.u_cn_array.cn_valid_s4_q
@@ -823,14 +823,14 @@ module imb_formal_core
 
     always_comb begin
       for (int col = 0; col < NB_MAX; col++) begin
-        code_columns[col] = (NB_W'(col) < u_core.job_cfg_q.geometry.nb);
+        code_columns[col] = (NB_W'(col) < u_core.u_control.job_cfg_q.geometry.nb);
       end
     end
 
     // an idle core holds nothing of its last job but data
     always_comb begin
       if (rst_ni) begin
-        assert (!core_idle || (pipe_empty && !u_core.init_wr_valid_q && !u_core.conf_start_q.valid
+        assert (!core_idle || (pipe_empty && !u_core.u_init.init_wr_valid_q && !u_core.u_control.conf_start_q.valid
                                && !core_decision_token_valid));
         // and no carry sweep or carry write of a middle window
         assert (!core_idle || (!u_core.carry_s2_q && !u_core.u_carry.pending_q
@@ -844,7 +844,7 @@ module imb_formal_core
 
     always_comb begin
       if (rst_ni) begin
-        cover (desc_take && !ingest_core_desc_i.frame_error && u_core.conf_busy_q);
+        cover (desc_take && !ingest_core_desc_i.frame_error && u_core.u_control.conf_busy_q);
       end
     end
   end

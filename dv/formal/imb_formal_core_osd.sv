@@ -80,12 +80,12 @@ module imb_formal_core_osd
   assign post_we = u_harness.u_core.u_posterior.post_we;
 
   // encodings of the core states: idle 0, OSD 6
-  assign core_idle = (u_harness.u_core.state_q == 3'd0);
-  assign core_osd = (u_harness.u_core.state_q == 3'd6);
+  assign core_idle = (u_harness.u_core.u_control.state_q == 3'd0);
+  assign core_osd = (u_harness.u_core.u_control.state_q == 3'd6);
 
   always_comb begin
     for (int col = 0; col < NB_MAX; col++) begin
-      code_columns[col] = (NB_W'(col) < u_harness.u_core.job_cfg_q.geometry.nb);
+      code_columns[col] = (NB_W'(col) < u_harness.u_core.u_control.job_cfg_q.geometry.nb);
     end
   end
 
@@ -101,10 +101,10 @@ module imb_formal_core_osd
     // which otherwise has to rediscover it from the constant configuration.
     always_comb begin
       if (rst_ni && !core_idle) begin
-        assert (u_harness.u_core.job_cfg_q.osd
-                == u_harness.store_cfg[u_harness.u_core.job_q.bank].osd);
-        assert (u_harness.u_core.job_cfg_q.geometry
-                == u_harness.store_cfg[u_harness.u_core.job_q.bank].geometry);
+        assert (u_harness.u_core.u_control.job_cfg_q.osd
+                == u_harness.store_cfg[u_harness.u_core.u_control.job_q.bank].osd);
+        assert (u_harness.u_core.u_control.job_cfg_q.geometry
+                == u_harness.store_cfg[u_harness.u_core.u_control.job_q.bank].geometry);
       end
     end
 
@@ -144,7 +144,7 @@ module imb_formal_core_osd
       if (rst_ni) begin
         cover (abort);
         cover (u_harness.osd_result_valid && core_osd);
-        cover (u_harness.osd_result_valid && core_osd && u_harness.u_core.job_q.middle);
+        cover (u_harness.osd_result_valid && core_osd && u_harness.u_core.u_control.job_q.middle);
       end
     end
   end

@@ -50,10 +50,19 @@ bind imb_ingest_slice imb_ingest_slice_sva #(
 bind imb_code_store imb_code_store_sva u_code_store_sva (.*);
 bind imb_core imb_core_sva u_core_sva (
   .*,
-  .attempt_converged_q (u_attempt.converged_q),
-  .attempt_iterations_q(u_attempt.iterations_q),
-  .attempt_confidence_q(u_attempt.confidence_q),
-  .attempt_correction_q(u_attempt.correction_q)
+  .post_init_valid     (init_post_write.valid),
+  .post_init_col       (init_post_write.col),
+  .post_init_word      (init_post_write.word),
+  .conf_done_q         (u_control.conf_done_q),
+  .conf_start          (u_control.conf_start),
+  .conf_busy_q         (u_control.conf_busy_q),
+  .window_end          (u_control.window_end),
+  .window_zero_q       (u_control.window_zero_q),
+  .job_cfg_q           (u_control.job_cfg_q),
+  .attempt_converged_q (u_control.u_attempt.converged_q),
+  .attempt_iterations_q(u_control.u_attempt.iterations_q),
+  .attempt_confidence_q(u_control.u_attempt.confidence_q),
+  .attempt_correction_q(u_control.u_attempt.correction_q)
 );
 bind imb_posterior imb_posterior_sva u_posterior_sva (.*);
 bind imb_shifter_net imb_shifter_net_sva u_shifter_net_sva (.*);

@@ -622,16 +622,18 @@ bind imb_decision imb_formal_decision_mirror_sva u_formal_decision_mirror_sva (.
 bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
     .*,
     .post_q(u_posterior.post_q),
-    .core_idle(state_q == CORE_IDLE),
+    .core_idle(u_control.state_q == CORE_IDLE),
     .sched_idle(u_scheduler.state_q == 2'd0),
     .sched_history_valid(|u_scheduler.history_valid_q),
     .cn_valid_s3(u_cn_array.cn_valid_s3_q),
     .cn_valid_s4(u_cn_array.cn_valid_s4_q),
     .verdict_valid(u_convergence.verdict_valid_q),
     .carry_busy(carry_s2_q || u_carry.pending_q),
-    .core_hold((state_q == CORE_FINISH) || ((state_q == CORE_TOKEN) && (token_q.status == STATUS_DECODED))),
+    .core_hold((u_control.state_q == CORE_FINISH)
+               || ((u_control.state_q == CORE_TOKEN) && (u_control.token_q.status == STATUS_DECODED))),
+    .init_wr_valid_q(u_init.init_wr_valid_q),
     .post_we(u_posterior.post_we),
-    .job_nb(job_cfg_q.geometry.nb)
+    .job_nb(u_control.job_cfg_q.geometry.nb)
 );
 
 bind imb_code_store imb_formal_store_mirror_sva u_formal_store_mirror_sva (
@@ -743,12 +745,12 @@ endmodule
 // core states by their encoding (idle 0, OSD 6), as at the bind of imb_core
 bind imb_top imb_formal_osd_join_mirror_sva u_formal_osd_join_mirror_sva (
     .*,
-    .core_idle(u_core.state_q == 3'd0),
-    .core_osd (u_core.state_q == 3'd6),
+    .core_idle(u_core.u_control.state_q == 3'd0),
+    .core_osd (u_core.u_control.state_q == 3'd6),
     .post_we  (u_core.u_posterior.post_we),
-    .job_nb   (u_core.job_cfg_q.geometry.nb),
-    .job_cfg  (u_core.job_cfg_q),
-    .job_bank (u_core.job_q.bank)
+    .job_nb   (u_core.u_control.job_cfg_q.geometry.nb),
+    .job_cfg  (u_core.u_control.job_cfg_q),
+    .job_bank (u_core.u_control.job_q.bank)
 );
 
 module imb_formal_ingest_mirror_sva
