@@ -44,9 +44,10 @@ Units
      - ``imb_ingest``, ``imb_ingest_slice``
      - input slice, stream framing and errors, detector formation, two window buffers, bank binding, admission rule
    * - decoder core
-     - ``imb_core``, ``imb_core_carry``, ``imb_core_attempt``
+     - ``imb_core``, ``imb_core_control``, ``imb_core_init``, ``imb_core_carry``, ``imb_core_attempt``,
+       ``imb_core_osd``
      - job intake, posterior initialization, pipeline control, result tokens, timeouts, the carry of a middle window
-       and the attempt result
+       and the attempt result (see Decoder core)
    * - layer scheduler
      - ``imb_scheduler``
      - layer issue order, bubbles, iteration count, speculative issue and stop, carry issues
@@ -111,6 +112,40 @@ the admission rule (DEADLINE less the job time), and a beat selects the copy of 
 enable and the block-row MB - C BPR at which the new rounds of a later window start. A bank's fields change only
 while it is the shadow bank with no job in flight, and a bank becomes active long after its last write, so the copy of
 every bank in use matches its fields.
+
+Decoder core
+------------
+
+The decoder core is made of six modules. ``imb_core`` contains the pipeline and instantiates the others together with
+the layer scheduler, the posterior unit, the shifter network, the check-node array and the convergence unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``imb_core``
+     - stage registers and their tags, write-back steering, wrap amounts and write-back suppression, the block-column
+       masks of the job, the scheduler's start, stop, sweep and carry requests
+   * - ``imb_core_control``
+     - job state machine, descriptor intake and the held job (descriptor, bank configuration, lane mask), verdicts,
+       starts of the confidence pass and of the post-processor, result token, buffer release, remaining time, busy
+       flag and statistics events
+   * - ``imb_core_init``
+     - prior requests to the LLR table, posterior initialization, the iteration-zero test and the zero fill of the
+       block-columns at and above NB
+   * - ``imb_core_carry``
+     - carry sweep of a middle window and its commit-masked slot rows
+   * - ``imb_core_attempt``
+     - attempt accumulator
+   * - ``imb_core_osd``
+     - residual syndrome of the check-only sweep, the post-processor result of the window and the carry patch
+
+The state machine passes the held job to the other modules as one packed structure (``core_job_t``), and its events
+and states as another (``core_step_t``): descriptor taken, job start, expiry, abort, the three verdicts, the
+post-processor result taken, and the initialization, drain and OSD states. In return it takes the convergence verdict
+(``core_verdict_t``), the end of the initialization (``core_init_t``) and the post-processor result of the window
+(``core_osd_window_t``).
 
 Number formats
 --------------
