@@ -24,8 +24,8 @@ cutpoint w:*u_core.post_core_read_word_s1 w:*u_core.post_core_wb_flip_s4 w:*u_co
 prep -top imb_formal_core
 # The order rules are proved for any bank by task order. This task keeps only the progress bound, selected by its
 # source line, which the count check guards.
-progress: select -assert-count 1 t:$check a:src=*imb_formal_core.sv:665.* %i
-progress: chformal -assert -remove t:$check a:src=*imb_formal_core.sv:665.* %i %n
+progress: select -assert-count 1 t:$check a:src=*imb_formal_core.sv:666.* %i
+progress: chformal -assert -remove t:$check a:src=*imb_formal_core.sv:666.* %i %n
 progress: select -assert-count 1 t:$check r:FLAVOR=assert %i
 
 [files]

@@ -16,7 +16,9 @@ module imb_formal_core
     parameter bit SLIDING = 1'b1,
     // 1 enables OSD (free enable with FIXED_CODE 0) and answers starts from a timed model
     parameter bit OSD = 1'b0,
-    parameter int unsigned TEST_K = 5
+    parameter int unsigned TEST_K = 5,
+    // 1 assumes the idle rules, which the idle tasks prove in the same environment
+    parameter bit IDLE_LEMMAS = 1'b0
 ) (
     input logic                                 clk_i,
     input bank_cfg_array_t                      free_cfg_i,
@@ -186,8 +188,10 @@ module imb_formal_core
   logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
   logic            [BANKS-1:0][CYCLES_W-1:0] window_cycles;
 
+  // The configuration is taken in the reset cycle and held, which the
+  // search handles far better than a free input assumed equal to its last value.
   always_ff @(posedge clk_i) begin
-    cfg_last_q <= free_cfg_i;
+    cfg_last_q <= store_cfg;
   end
 
   always_comb begin
@@ -195,7 +199,7 @@ module imb_formal_core
       if (FIXED_CODE) begin
         store_cfg[bank] = (bank == 1) ? TEST_CODE_SLIDING : TEST_CODE;
       end else begin
-        store_cfg[bank] = free_cfg_i[bank];
+        store_cfg[bank] = started_q ? cfg_last_q[bank] : free_cfg_i[bank];
       end
       store_job_cycles[bank] = job_bound(store_cfg[bank]);
       window_cycles[bank] = window_bound(store_cfg[bank]);
@@ -204,11 +208,8 @@ module imb_formal_core
 
   always_comb begin
     if (!FIXED_CODE) begin
-      assume (bank_valid(free_cfg_i[0]));
-      assume (bank_valid(free_cfg_i[1]));
-      if (started_q) begin
-        assume (free_cfg_i == cfg_last_q);
-      end
+      assume (bank_valid(store_cfg[0]));
+      assume (bank_valid(store_cfg[1]));
     end
   end
 
@@ -802,7 +803,7 @@ module imb_formal_core
     end
   end
 
-  if (PROPERTY == PROPERTY_IDLE) begin : g_idle
+  if ((PROPERTY == PROPERTY_IDLE) || IDLE_LEMMAS) begin : g_idle
     logic              core_idle;
     logic              core_hold;
     logic              pipe_empty;
@@ -827,24 +828,45 @@ module imb_formal_core
       end
     end
 
-    // an idle core holds nothing of its last job but data
-    always_comb begin
-      if (rst_ni) begin
-        assert (!core_idle || (pipe_empty && !u_core.init_wr_valid_q && !u_core.conf_start_q.valid
-                               && !core_decision_token_valid));
-        // and no carry sweep or carry write of a middle window
-        assert (!core_idle || (!u_core.carry_s2_q && !u_core.u_carry.pending_q
-                               && !core_ingest_carry.valid));
-        // posterior held from the verdict to the token
-        assert (!core_hold || ((u_core.u_posterior.post_we & code_columns) == '0));
-        // a pass abandoned by a timeout never ends as the next pass starts
-        assert (!(core_conf_start.valid && conf_core_result.valid));
-      end
-    end
+    logic idle_empty;
+    logic idle_no_carry;
+    logic post_held;
+    logic conf_apart;
 
-    always_comb begin
-      if (rst_ni) begin
-        cover (desc_take && !ingest_core_desc_i.frame_error && u_core.conf_busy_q);
+    // an idle core holds nothing of its last job but data
+    assign idle_empty = !core_idle || (pipe_empty && !u_core.init_wr_valid_q
+                                       && !u_core.conf_start_q.valid && !core_decision_token_valid);
+    // and no carry sweep or carry write of a middle window
+    assign idle_no_carry = !core_idle || (!u_core.carry_s2_q && !u_core.u_carry.pending_q
+                                          && !core_ingest_carry.valid);
+    // posterior held from the verdict to the token
+    assign post_held = !core_hold || ((u_core.u_posterior.post_we & code_columns) == '0);
+    // a pass abandoned by a timeout never ends as the next pass starts
+    assign conf_apart = !(core_conf_start.valid && conf_core_result.valid);
+
+    if (PROPERTY == PROPERTY_IDLE) begin : g_prove
+      always_comb begin
+        if (rst_ni) begin
+          assert (idle_empty);
+          assert (idle_no_carry);
+          assert (post_held);
+          assert (conf_apart);
+        end
+      end
+
+      always_comb begin
+        if (rst_ni) begin
+          cover (desc_take && !ingest_core_desc_i.frame_error && u_core.conf_busy_q);
+        end
+      end
+    end else begin : g_assume
+      always_comb begin
+        if (rst_ni) begin
+          assume (idle_empty);
+          assume (idle_no_carry);
+          assume (post_held);
+          assume (conf_apart);
+        end
       end
     end
   end
