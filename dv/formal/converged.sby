@@ -1,24 +1,21 @@
 [tasks]
-prove_z3: prove
-bmc_z2 bmc_z4: bmc
+bmc_z2 bmc_z3 bmc_z4: bmc
 cover_z2 cover_z3 cover_z4: cover
 
 [options]
 bmc: mode bmc
 bmc: depth 50
-prove: mode prove
 cover: mode cover
 cover: depth 40
 
 [engines]
 # constant and stuck flops of the fixed code are swept out before the search
 bmc: abc scleanup; bmc3
-prove: abc pdr
 cover: smtbmc yices
 
 [script]
-prove_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 bmc_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+bmc_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 bmc_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 cover_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 cover_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core

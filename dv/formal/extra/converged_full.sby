@@ -1,15 +1,18 @@
 [tasks]
-prove_z2
-prove_z4
+prove_z2 prove_z4: plain
+prove_z3: swept
 
 [options]
 mode prove
 
 [engines]
-abc pdr
+plain: abc pdr
+# constant and stuck flops of the fixed code are swept out before the proof
+swept: abc scleanup; pdr
 
 [script]
 prove_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+prove_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 prove_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 select -assert-count 2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 cutpoint w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
