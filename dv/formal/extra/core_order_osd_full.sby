@@ -1,15 +1,19 @@
 [tasks]
+order
 progress
 
 [options]
 mode prove
 
 [engines]
+# the idle rules proved by core_idle_osd are assumed as lemmas
+order: abc pdr
 # constant and stuck flops of the fixed code are swept out before the proof
-abc scleanup; pdr
+progress: abc scleanup; pdr
 
 [script]
-read_slang -DIMB_SMALL -G PROPERTY=0 -G FIXED_CODE=1 -G PROGRESS=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+order: read_slang -DIMB_SMALL -G PROPERTY=0 -G FIXED_CODE=0 -G PROGRESS=0 -G OSD=1 -G IDLE_LEMMAS=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+progress: read_slang -DIMB_SMALL -G PROPERTY=0 -G FIXED_CODE=1 -G PROGRESS=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 select -assert-count 5 w:*u_core.post_core_read_word_s1 w:*u_core.post_core_wb_flip_s4 w:*u_core.shift_cn_word_s2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 cutpoint w:*u_core.post_core_read_word_s1 w:*u_core.post_core_wb_flip_s4 w:*u_core.shift_cn_word_s2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 prep -top imb_formal_core
