@@ -95,10 +95,10 @@ formal_tasks = $(sort $(shell awk '/^\[/ { tasks = ($$0 == "[tasks]"); next } ta
 FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),$(addprefix $(file).,$(call formal_tasks,dv/formal/$(file).sby)))
 
 # make -j starts the tasks in this order, the longest first
-FORMAL_FIRST := converged.prove_z3 core_order.order core_order_osd.order core_order.progress ingest_handoff.prove \
-                latency_osd.prove_z2 core_idle_osd.idle latency.prove_z3 core_idle_osd.cover core_order_osd.progress \
-                core_order_osd.cover latency.prove_z4 osd.solved core_idle.prove store_hold.prove core_idle_osd.join \
-                latency.prove_z2 converged.bmc_z4 converged.bmc_z2
+FORMAL_FIRST := core_order.order latency.prove_z3 core_order_osd.bmc latency_osd.prove_z2 latency.prove_z4 \
+                latency.prove_z2 core_idle_osd.join osd.solved core_order.progress core_order_osd.progress \
+                core_idle_osd.idle ingest_handoff.prove store_hold.prove core_order_osd.cover core_idle.prove \
+                core_idle_osd.cover converged.bmc_z3 converged.bmc_z4 converged.bmc_z2
 FORMAL_ORDER := $(filter $(FORMAL_TASKS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: $(FORMAL_FILES:%=formal-%) $(FORMAL_TASKS:%=formal-%)
