@@ -821,8 +821,9 @@ final run held all of them and ran alone.
      - 4,374 s
      -
 
-The runs miss the half-hour aim by far. The full convergence proof at Z 3 is the longest task and sets the end of
-each run, with 2,398 s of process time in 4,953 s of wall time in the first run. Most of the time of ``make test`` is
+The runs miss the half-hour aim by far. The full convergence proof at Z 3 was the longest task and set the end of
+each run, with 2,398 s of process time in 4,953 s of wall time in the first run. It has since moved to ``make
+formal-extra`` (Formal proofs). Most of the time of ``make test`` is
 the build of the reduced-build Verilator model (1,789 s in the first run and 1,018 s in the final one, against a whole
 target of 483 s in the failed CI run). Coverage used less than half the CPU time of the runs before, because the
 full-size model now runs at -O1, but its build took 2,934 s and 1,948 s of wall time. The testbench's test program is
@@ -1131,7 +1132,8 @@ assumptions of each harness are listed in Formal proofs (Environment).
        order, a middle window is finished (carry rows written in order into the other buffer, confidence result in)
        before its release and before the next descriptor is taken, and a release follows within the job bound or the
        window time
-     - full proof (abc pdr), any valid bank with or without the sliding mode, the progress task on a fixed test code
+     - full proof (abc pdr), any valid bank with or without the sliding mode, with the ``core_idle`` rules assumed,
+       the progress task on a fixed test code
    * - ``store_hold``
      - while a bank has a job bound and not yet released, none of its fields changes and no table row of it is
        written
@@ -1142,8 +1144,8 @@ assumptions of each harness are listed in Formal proofs (Environment).
      - full proof (abc pdr)
    * - ``converged``
      - a decoded token with converged set is presented only when the hard decision reproduces the syndrome
-     - full proof (abc pdr) on a fixed test code at Z 3, bounded at depth 50 (one whole job) at Z 2 and 4. The full
-       proofs at Z 2 and 4 run in ``make formal-extra``, outside CI.
+     - bounded at depth 50 (one whole job) at Z 2, 3 and 4 on a fixed test code. The full proofs (abc pdr) at Z 2, 3
+       and 4 run in ``make formal-extra``, outside CI.
    * - ``latency``
      - with no output backpressure the token of a job or final window follows within J(b), and a middle window is
        released within T(b) - 2 cycles, of the later of its hand-off and the previous release
@@ -1157,8 +1159,9 @@ assumptions of each harness are listed in Formal proofs (Environment).
    * - ``core_order_osd``
      - the order property of ``core_order`` with OSD frames, and a release within J(b) + O(b) or the window time plus
        O(b), post-processor as in ``latency_osd``
-     - full proof (abc pdr), any valid bank with or without OSD and the sliding mode, the progress task on the fixed
-       test code at Z 3
+     - bounded at depth 30 (jobs that end within 29 cycles of reset, no OSD pass) for any valid bank with or
+       without OSD and the sliding mode, full proof (abc pdr) of the progress task on the fixed test code at Z 3. The
+       full proof for any valid bank runs in ``make formal-extra``.
    * - ``core_idle_osd``
      - the idle rules of ``core_idle`` with OSD frames, no OSD pass in flight in an idle core, and the conditions on
        starts and aborts that the ``osd`` proofs assume of the core
@@ -1178,9 +1181,12 @@ assumptions of each harness are listed in Formal proofs (Environment).
        the window, and a window held by the decoder does not change
      - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode
 
-Every proof passed in the final run of ``.ci/run`` before OSD (2,623 s of wall time), and the full convergence
-proof at Z 3 sets its length. On the design with OSD the tasks listed in Formal proofs (Results) passed when run
-from the command line, and the full convergence proof at Z 3 took 1,429 s.
+Every task passed in the final run of ``.ci/run`` on the design with OSD (46 tasks, 11,515 s of CPU time), five of
+them over the limit of 8 minutes of process time for a task of ``make formal``. After the changes listed in Formal
+proofs (Run time), the full convergence proof at Z 3 and the order proof with OSD for any bank run in ``make
+formal-extra``, with bounded forms in ``make formal``. In a measurement of every task from the command line, at most
+two at a time on the shared 8-core machine, all 46 tasks passed in 3,028 s of process time in all, the longest in 345
+s (``core_order`` task ``order``). The CI script has not been run since these changes.
 
 Coverage
 --------

@@ -120,8 +120,10 @@ The comparison figures are given in the verification plan (Number-format compari
 are the synthesis estimate of the layout, taken from the timing report that `make synth` writes into its build
 folder. `make synth SYNTH_TOP=imb_osd` synthesizes the post-processor alone with the unit constraints of
 syn/imb_unit.sdc. The longer proofs that stay outside CI run with `make formal-extra`: the full convergence proofs
-(at Z 2 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the post-processor at Z 2,
-3 and 4, and its progress proof together with the order rules (known issues `formal-converged-z` and `formal-osd`).
+(at Z 2, 3 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the post-processor at Z
+2, 3 and 4, the order proof with the post-processor for any valid bank, and its progress proof together with the
+order rules (known issues `formal-converged-z`, `formal-osd` and `formal-time`). Bounded forms of the convergence and
+the order proofs stay in `make formal`.
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
 instead of 32), not of the full build. The full build, at about 1.38 million cells, is only synthesized and timed
