@@ -10,8 +10,7 @@ module imb_formal_core_osd
     parameter bit READY_ALWAYS = 1'b0,
     parameter int unsigned TEST_Z = 3,
     parameter bit WINDOW_FIRST_FREE = 1'b0,
-    parameter bit SLIDING = 1'b1,
-    parameter bit IDLE_LEMMAS = 1'b0
+    parameter bit SLIDING = 1'b1
 ) (
     input logic                                 clk_i,
     input bank_cfg_array_t                      free_cfg_i,
@@ -38,8 +37,7 @@ module imb_formal_core_osd
       .TEST_Z           (TEST_Z),
       .WINDOW_FIRST_FREE(WINDOW_FIRST_FREE),
       .SLIDING          (SLIDING),
-      .OSD              (1'b1),
-      .IDLE_LEMMAS      (IDLE_LEMMAS)
+      .OSD              (1'b1)
   ) u_harness (
       .clk_i                      (clk_i),
       .free_cfg_i                 (free_cfg_i),
