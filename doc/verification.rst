@@ -1185,7 +1185,7 @@ Every task passed in the final run of ``.ci/run`` on the design with OSD (46 tas
 them over the limit of 8 minutes of process time for a task of ``make formal``. After the changes listed in Formal
 proofs (Run time), the full convergence proof at Z 3 and the order proof with OSD for any bank run in ``make
 formal-extra``, with bounded forms in ``make formal``. In a measurement of every task from the command line, at most
-two at a time on the shared 8-core machine, all 46 tasks passed in 3,028 s of process time in all, the longest in 345
+two at a time on the shared 8-core machine, all 46 tasks passed in 3,009 s of process time in all, the longest in 321
 s (``core_order`` task ``order``). The CI script has not been run since these changes.
 
 Coverage
