@@ -73,6 +73,13 @@ behaves as before, except that the ID register reads 0x494D4203, COMMIT_ERROR ha
 is the OSD bit (0 without OSD), and the OSD registers answer where PSLVERR answered before. K_MAX is 32 at full size,
 not the 48 of the plan, because at 48 the unit came to a third of the block's cells (Design review, P5).
 
+Since the post-processor landed, CFG_OSD.K resets to the smaller of 32 and K_MAX, so CFG_OSD reads 0x00041000 after
+reset in the layout build and 0x00040600 in the reduced build (0x00042000 at full size, as before), and a commit that
+sets only the OSD enable is accepted in every build. The register header gives these values per build. COMMIT_ERROR
+is specified as cleared when a commit starts, so it reads 0 after a good commit, which is what the design did. The
+decoder core is split into three modules, and the post-processor's selection has one more pipeline stage inside the
+unchanged OSD time O(b).
+
 The sliding-window mode is added as specified in the interface specification (Sliding-window mode), with its model,
 tests, proofs and planted faults. With the sliding enable clear the block behaves as release 1.0, except for the
 changes below, which the specification states:
@@ -160,11 +167,13 @@ make formal
 make mutants
 ```
 
-The test command is `make test`. `make header` compiles the C register header at `-Wall -Wextra -pedantic -Werror`
+The test command is `make test`. In CI it runs as `make test TEST_SIM=sim`, because `make coverage` runs every test
+in Verilator in the same run. `make header` compiles the C register header at `-Wall -Wextra -pedantic -Werror`
 with static checks of its OSD fields. `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the
 reduced build. `make elab` runs the synthesis tool's structural check (no latch, loop, undriven or multiply driven
 net). `make test` runs the model's self-checks, writes the model vectors and runs every top-level and unit test in
-the event-driven simulator and the reduced-build tests in Verilator. `make coverage` builds the reduced and the
+the event-driven simulator and the reduced-build tests in Verilator (with `TEST_SIM=sim`, the event-driven simulator
+alone). `make coverage` builds the reduced and the
 full-size design in Verilator, runs the tests, the full-size replays and the random-geometry regression (8 seeds of
 250 decided jobs) with line and branch coverage, and fails when the merged figure is below 90%. `make formal` runs
 the SymbiYosys proofs of the reduced build, which Formal proofs (in dv/formal) lists with their depths. `make
