@@ -203,7 +203,7 @@ pnr-gates: vectors
 	mkdir -p $(LAYOUT)/gates
 	for netlist in $(LAYOUT_NETLIST) $(LAYOUT_ROUTED); do \
 	  name=$$(basename $$netlist .v); \
-	  printf '%s\n' +define+IMB_LAYOUT +define+FUNCTIONAL rtl/imb_pkg.sv $$netlist $(GATE_MODELS) \
+	  printf '%s\n' +define+IMB_LAYOUT +define+IMB_NETLIST +define+FUNCTIONAL rtl/imb_pkg.sv $$netlist $(GATE_MODELS) \
 	    > $(LAYOUT)/gates/$$name.f; \
 	  $(PYTHON) dv/run_tests.py --build $(LAYOUT)/gates/$$name --vectors $(VECTORS) --tests $(GATE_TEST) --sim sim \
 	    --netlist $(LAYOUT)/gates/$$name.f --jobs 1 --timeout 3600 || exit 1; \

@@ -272,7 +272,9 @@ module tb_cover_monitor
 ();
 
   // carry write and ingest beat into the same window buffer, as the ingest checker covers it; the
-  // checker's inputs are read in the active region of the edge, so they hold their values before it
+  // checker's inputs are read in the active region of the edge, so they hold their values before it.
+  // A gate-level netlist has no checker bound, so the count stays zero there.
+`ifndef IMB_NETLIST
   always @(posedge tb_top.clk) begin
     if (tb_top.probe.rst_n && tb_top.u_dut.u_ingest.u_ingest_sva.core_ingest_carry_i.valid
         && tb_top.u_dut.u_ingest.u_ingest_sva.take_beat
@@ -280,5 +282,6 @@ module tb_cover_monitor
             == tb_top.u_dut.u_ingest.u_ingest_sva.take_window))
       tb_tests_cover::carry_beat_hits++;
   end
+`endif
 
 endmodule
