@@ -490,10 +490,10 @@ Area budget
 The full-size design was synthesized with the SRAM macros at the slow corner (1.08 V, 125 C) of SG13G2 against the
 64 MHz clock with 1.5 ns of setup uncertainty (``make synth``). The uncertainty holds 0.3 ns of clock-source jitter and
 1.2 ns of margin for wires and repair that synthesis cannot see before layout. With the ordered-statistics
-post-processor synthesis reports 1,387,358 cells, 86,443 of them registers, and an area of 18.03 mm2, and estimates
-that the clock is met with 0.371 ns to spare after layout effects. Without the post-processor the figures were
+post-processor synthesis reports 1,383,999 cells, 86,445 of them registers, and an area of 18.06 mm2, and estimates
+that the clock is met with 0.184 ns to spare after layout effects. Without the post-processor the figures were
 1,093,704 cells, 56,586 registers, 14.12 mm2 and 1.07 ns, with 0.3 ns of uncertainty. The post-processor synthesized
-alone (``make synth SYNTH_TOP=imb_osd``) is 256,660 cells, 26,898 of them registers, below the quarter of the block
+alone (``make synth SYNTH_TOP=imb_osd``) is 256,453 cells, 26,900 of them registers, below the quarter of the block
 (273,426 cells) that its plan allows. At K_MAX 48 it was 355,643 cells, with the elimination
 at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full size.
 
@@ -505,21 +505,17 @@ at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full
      - End
      - Slack
    * - register to register
-     - ``u_core.layer_s2_q``
-     - ``u_core.u_cn_array.g_lane[60].u_cnp.group_s3_q``
-     - 0.371 ns
-   * - register to register, post-processor
-     - ``u_osd.u_select.select_s2_q``
-     - ``u_osd.u_select.late_s3_q``
-     - 0.378 ns
+     - ``u_osd.u_select.record_q``
+     - ``u_osd.u_select.record_q``
+     - 0.184 ns
    * - input to register
      - ``paddr_i``
      - ``u_regfile.prdata_q``
-     - 0.88 ns
+     - 0.531 ns
    * - register to output
      - ``u_decision.u_out_fifo.count_q``
      - ``m_axis_tdata_o``
-     - 3.94 ns
+     - 3.908 ns
    * - input to output
      - none
      - none
@@ -539,15 +535,17 @@ with 0.3 ns of uncertainty, and the threshold search (``u_osd.u_select.u_thresho
 For the 1.5 ns of uncertainty the selection was changed in three places. The threshold search registers the counts of
 its bin before t* and the ties are formed, which takes one cycle from the result hold at the end of the pass, so O(b)
 is unchanged. The compaction runs the shift steps of the upper skip bits after the s3 register, and the write slots
-and base of the append are found one cycle ahead from the record count that s3 will see. The check-node path is
-again the latest by the estimate. At an ideal clock with wire loads by fan-out alone the same report misses the clock
-by 4.75 ns on the key store compaction of the first walk (``u_osd.u_select.record_count_q`` through the threshold
-unit's compaction of the kept keys to ``u_osd.u_select.record_q``), and the threshold search is no longer among its 40
-latest endpoints. That compaction must finish in the cycle of its tap, because the next tapped word reads the store in the
-following cycle. The estimate rests on the layout repair that synthesis assumes. Synthesis aims at the period less the
+and base of the append are found one cycle ahead from the record count that s3 will see. After these changes, on the selection's own branch, the check-node path was the latest by the estimate (0.371 ns), and
+at an ideal clock with wire loads by fan-out alone the report missed the clock by 4.75 ns on the key store compaction
+of the first walk (``u_osd.u_select.record_count_q`` through the threshold unit's compaction of the kept keys to
+``u_osd.u_select.record_q``). That compaction must finish in the cycle of its tap, because the next tapped word reads
+the store in the following cycle. On the merged design, with the decoder core split into its three modules, ``make
+synth`` (run with two threads) estimates 0.184 ns to spare on the key store itself (``record_q`` to ``record_q``),
+and at an ideal clock the latest endpoints are the ties of the threshold search (``u_osd.u_select.threshold_q`` to
+``ties_left_q``, 3.64 ns short) and the check-node groups (``u_core.layer_s2_q`` to ``group_s3_q``, 3.58 ns short). The estimate rests on the layout repair that synthesis assumes. Synthesis aims at the period less the
 uncertainty and spends spare time on area, so the layout estimate of the latest path stays near zero whatever the RTL
-gives. The layout build is routed with positive slack at both corners (``make pnr``), measured with 0.3 ns of
-uncertainty before this change. Separate synthesis runs of the units put the posterior unit with the shifter network
+gives. The layout build is routed with positive slack at both corners against the same 1.5 ns of uncertainty (``make
+pnr``): 0.684 ns of setup slack at the slow corner and 5.147 ns at the fast one. Separate synthesis runs of the units put the posterior unit with the shifter network
 at about 616,000 cells and the check-node array at about 311,000, so the instance is far larger than the planning
 figure of 400,000 cells.
 

@@ -1430,9 +1430,12 @@ own mapping of arrays over 4,096 bits. The target runs these steps in order and 
    ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``, ``m_axis_tlast_o``) is x or z in any cycle after
    reset.
 
-Every step passed in the last run, on the RTL with the ordered-statistics post-processor after its second round of
-timing work (about 10 minutes on a shared 8-core machine), and its figures are given in the results table of the
-README. The four replays took 10 to 13 s of wall time per netlist. The layout is timed with the kit's standard-cell
+Every step passed in the last run, on the RTL with the split decoder core and the selection's timing changes, against
+1.5 ns of setup uncertainty (about 25 minutes on six cores of the 8-core machine while other runs used the rest), and
+its figures are given in the results table of the README. The four replays took 2 to 11 s of wall time per netlist.
+Their testbench reads no checker of the design, because none is bound to a netlist (``IMB_NETLIST``). In the run
+before, the carry-beat cover count of the testbench still read the ingest checker, so the replays did not build on
+either netlist. The layout is timed with the kit's standard-cell
 Liberty files (``SLOW_LIB_FILES`` and ``FAST_LIB_FILES`` in syn/layout/config.mk), the same files that synthesis and
 the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF
 timing were not run. The gate-level replays have no timeout, flush or reset.

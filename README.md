@@ -105,21 +105,21 @@ changes below, which the specification states:
 | Post-processor: job period at that setting | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `osd_period`) |
 | Post-processor in sliding-window mode: worst latency from an attempt's last beat, full size, BPR 1, W 8, C 7, cap 32, K 32, L 4, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 399 cycles, no overrun | `make test` (test `osd_sliding_latency`) |
 | Iteration length at full size with the post-processor enabled | 8 cycles, unchanged | 8 cycles | `make test` (test `osd_iteration`) |
-| Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 256,660 cells, 26,898 registers | `make synth SYNTH_TOP=imb_osd` |
-| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.371 ns to spare (see known issue `timing`) | `make synth` |
-| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.371 ns to spare (check-node path, `u_core.layer_s2_q` to the minimum groups `group_s3_q`), the post-processor next at 0.378 ns (the selection's compaction, `u_osd.u_select.select_s2_q` to `late_s3_q`) | `make synth` |
-| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.88 ns (`paddr_i` to the APB read data register) and 3.94 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
-| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 4.75 ns (the key store compaction of the selection's first walk, `u_osd.u_select.record_count_q` to `record_q`, see known issue `timing`); the threshold search, 4.13 ns short with 0.3 ns of uncertainty, is no longer among the 40 latest endpoints | `make synth` |
+| Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 256,453 cells, 26,900 registers | `make synth SYNTH_TOP=imb_osd` |
+| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.184 ns to spare (see known issue `timing`) | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.184 ns to spare (post-processor, the selection's key store, `u_osd.u_select.record_q` to `record_q`) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.53 ns (`paddr_i` to the APB read data register) and 3.91 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 3.64 ns (the selection's threshold search, `u_osd.u_select.threshold_q` to `ties_left_q`), the check-node groups next at 3.58 ns (see known issue `timing`) | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
-| Cells and area at full size | none stated | 1,387,358 cells, 86,443 registers, 18.03 mm2 | `make synth` |
+| Cells and area at full size | none stated | 1,383,999 cells, 86,445 registers, 18.06 mm2 | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 99.7% and 99.6% on the full-size build alone, 86 of 86 cover properties hit | `make coverage` |
-| Cells of the layout build, synthesis | none stated | 387,500 cells, 28,936 registers, 6 SRAM macros | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 427,381 standard cells and 6 SRAM macros, 5.37 mm2 of cells in a 10.31 mm2 core, 52.1% utilization | `make pnr` |
-| Worst setup slack at 64 MHz after routing, layout build, slow / fast corner | no negative slack | 1.899 ns / 6.332 ns | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.225 ns / 0.145 ns | `make pnr` |
+| Cells of the layout build, synthesis | none stated | 389,873 cells, 29,021 registers, 6 SRAM macros | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 433,536 standard cells and 6 SRAM macros, 5.43 mm2 of cells in a 10.36 mm2 core, 52.4% utilization | `make pnr` |
+| Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.684 ns / 5.147 ns | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.263 ns / 0.178 ns | `make pnr` |
 | Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
 | Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
 | Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset | `make pnr` (step `make pnr-gates`) |
