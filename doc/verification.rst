@@ -1431,7 +1431,7 @@ own mapping of arrays over 4,096 bits. The target runs these steps in order and 
    reset.
 
 Every step passed in the last run, on the RTL with the split decoder core and the selection's timing changes, against
-1.5 ns of setup uncertainty (about 25 minutes on six cores of the 8-core machine while other runs used the rest), and
+1.5 ns of setup uncertainty (about 16 minutes on six cores of the 8-core machine while other runs used the rest), and
 its figures are given in the results table of the README. The four replays took 2 to 11 s of wall time per netlist.
 Their testbench reads no checker of the design, because none is bound to a netlist (``IMB_NETLIST``). In the run
 before, the carry-beat cover count of the testbench still read the ingest checker, so the replays did not build on
