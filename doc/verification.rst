@@ -784,10 +784,6 @@ The proofs and coverage each get as many parallel jobs as the machine has cores,
 half as many, at least one. On 2 cores the four targets thus start six jobs, and the proofs and coverage keep both
 cores busy after the tests and the planted faults end.
 
-Run on their own with two jobs on the shared 8-core machine (load average 20 to 33, vectors already written), ``make
-test TEST_SIM=sim`` passed 104 runs in 535 s of wall time and 888 s of CPU time, and ``make mutants`` took 673 s and
-938 s (Planted faults). Neither figure was taken at 2 cores or in a complete run of the script.
-
 The last complete run before the post-processor took 2,623 s on a loaded 8-core machine, and its CI run took 6,024 s.
 A CI run of the design with the post-processor passed lint, elab, the tests, coverage and the planted faults but
 failed ``make formal`` with no proof failing. Each proof task ran with the shared prefix of its ``.sby`` file, so the
@@ -797,76 +793,105 @@ task now runs in a folder of its own with its own database, and 6 of 6 runs of t
 ``make -k formal``, so every task runs after a failure, and ends with every task's status and the last lines of the
 log of each task that did not pass.
 
-Both runs below were made on clean clones with an empty home folder, on the 8-core machine. Other work loaded the
-machine (load average 20 to 40) for the first 70 minutes of the first run, which held every test and proof of this
-plan except the ``gaps_*`` tests, the OSD register replays ``replay_osd_shadow``, ``replay_osd_stats`` and
-``replay_osd_strobes``, the shifter testbench's given controls, the ingest hand-off mirror and the header check. The
-final run held all of them and ran alone.
+The script was run three times on clean clones of the final design with an empty home folder, on the 8-core machine.
+The 2-core run was bound to cores 0 and 1 with ``taskset -c 0,1``, so that ``nproc`` reported 2, and a 6-core run
+was bound to the other six cores at the same time. The 8-core run came after both, alone on the machine. Every target
+passed in each run: 105 of 105 test runs, 62 planted faults killed, 6 equivalent and 2 waived, all 46 proof tasks,
+113 of 113 coverage runs with 100% of lines (1,668) and branches (987) merged and all 86 cover properties hit.
 
-.. list-table:: Wall and CPU time of the CI targets (``.ci/run``, clean clone, 8-core machine)
+.. list-table:: Wall and CPU time of the CI targets (``.ci/run``, build/times.txt)
    :header-rows: 1
 
    * - Target
-     - First run, wall
-     - First run, CPU
-     - Final run, wall
-     - Final run, CPU
+     - 8 cores, wall
+     - 8 cores, CPU
+     - 6 cores, wall
+     - 6 cores, CPU
+     - 2 cores, wall
+     - 2 cores, CPU
    * - ``make header``
-     - (not yet a target)
-     -
-     - 1 s
+     - 0 s
+     - 0 s
+     - 0 s
+     - 0 s
+     - 0 s
      - 0 s
    * - ``make lint``
-     - 89 s
-     - 88 s
-     - 96 s
-     - 91 s
+     - 83 s
+     - 60 s
+     - 87 s
+     - 56 s
+     - 127 s
+     - 61 s
    * - ``make elab``
-     - 1 s
-     - 1 s
-     - 3 s
      - 2 s
+     - 1 s
+     - 1 s
+     - 1 s
+     - 1 s
+     - 1 s
    * - vectors and random vectors
-     - 260 s
-     - 279 s
-     - 202 s
-     - 305 s
-   * - ``make test``
-     - 2,306 s (151 passed)
-     - 2,715 s
-     - 1,459 s (164 passed)
-     - 3,087 s
-   * - ``make mutants`` (62 killed, 6 equivalent, 2 waived)
-     - 2,837 s
-     - 5,405 s
-     - 1,778 s
-     - 5,575 s
-   * - ``make formal`` (46 tasks, every one passed)
-     - 4,954 s
-     - 8,515 s
-     - 4,374 s
-     - 11,515 s
+     - 117 s
+     - 142 s
+     - 130 s
+     - 141 s
+     - 232 s
+     - 153 s
+   * - ``make test TEST_SIM=sim``
+     - 289 s
+     - 1,000 s
+     - 283 s
+     - 520 s
+     - 836 s
+     - 329 s
+   * - ``make mutants``
+     - 368 s
+     - 706 s
+     - 398 s
+     - 685 s
+     - 1,387 s
+     - 636 s
+   * - ``make formal``
+     - 823 s
+     - 3,110 s
+     - 1,568 s
+     - 3,712 s
+     - 3,538 s
+     - 3,109 s
    * - ``make coverage``
-     - 4,363 s (104 passed)
-     - 9,548 s
-     - 3,463 s (112 passed)
-     - 9,957 s
-   * - total (both runs passed)
-     - 4,954 s
+     - 1,129 s
+     - 4,256 s
+     - 1,531 s
+     - 4,756 s
+     - 4,390 s
+     - 4,931 s
+   * - total
+     - 1,246 s
      -
-     - 4,374 s
+     - 1,661 s
+     -
+     - 4,622 s
      -
 
-The runs miss the half-hour aim by far. The full convergence proof at Z 3 was the longest task and set the end of
-each run, with 2,398 s of process time in 4,953 s of wall time in the first run. It has since moved to ``make
-formal-extra`` (Formal proofs). Most of the time of ``make test`` is
-the build of the reduced-build Verilator model (1,789 s in the first run and 1,018 s in the final one, against a whole
-target of 483 s in the failed CI run). Coverage used less than half the CPU time of the runs before, because the
-full-size model now runs at -O1, but its build took 2,934 s and 1,948 s of wall time. The testbench's test program was
-then one coroutine in the generated C++ (404,000 lines at full size, 271,000 at the reduced build), whose compile at
--O0 was bound to one core and took over 680 s of CPU time at full size. The tests have since become static tasks of
-package classes (Testbenches), which Verilator compiles as one coroutine each, and every model is built at -O1
-(Coverage run time).
+The targets are 45 minutes at 8 cores and 100 minutes at 2 cores, with the half hour of the requirements as the aim
+at 8 cores. The 8-core run took 21 minutes and the 2-core run 77 minutes. In the 8-core run the longest proof task
+took 433 s of process time (``core_order`` task ``order``) and ``prove_z2`` of ``latency_osd`` 404 s. Coverage sets its end: the full-size Verilator build with coverage took
+1,836 s of wall time there, beside the proofs, and the eight random seeds 292 to 953 s each. The proofs took 3,109 s of
+CPU time in all, and the longest task 262 s of process time. In the 6-core run, which shared the machine with the
+2-core run, the task ``prove_z2`` of ``latency_osd`` took 1,090 s of process time, against 246 s on the same inputs in
+the 2-core run, so process times still spread widely with the load (known issue ``formal-time``). The CPU time of
+``make test`` is lower at 2 cores, because the event-driven simulator spreads one run over several threads where the
+cores are free.
+
+The previous complete run, before the work described in this section, took 4,374 s on 8 cores with 30,530 s of CPU
+time in all: 11,515 s for the proofs, 9,957 s for coverage, 5,575 s for the planted faults and 3,087 s for the tests.
+Its five proof tasks over the limit of 8 minutes and what was done about each are listed in Formal proofs (Run time).
+The full convergence proof at Z 3 and the order proof with OSD for any bank now run in ``make formal-extra``, with
+bounded tasks in ``make formal``. The test program of the Verilator builds was one coroutine of 404,000 lines of
+C++ at full size, compiled at -O0 on one core. The tests are now static tasks of package classes (Testbenches), and
+every model is built at -O1 (Coverage run time). The planted faults run only their catching test in the event-driven
+simulator, after an elaboration check of the mutated design (Planted faults). Each Verilator model is built once per
+run, by ``make coverage``.
 
 Coverage run time
 ~~~~~~~~~~~~~~~~~
@@ -877,9 +902,9 @@ first: the random regression, then the full-size tests and replays, then the red
 testbenches. In each group the directed tests start before the replays, and the replays go by the size of their
 vector file. A free slot takes the first job whose model is built, so the reduced-build runs and the unit
 testbenches start as soon as their models are built, while the full-size model still compiles. Each run is
-reported when it ends, and the results are listed in the order of the run list at the end. This order was checked
-with stand-in builds and runs of a few seconds. ``make coverage`` has not yet been run with it, so the figures below
-come from the runner before it.
+reported when it ends, and the results are listed in the order of the run list at the end. In the CI script
+runs (CI run time) the reduced-build runs and both unit testbenches ended while the full-size model still compiled:
+at 2 cores the first 61 runs ended within 859 s, and the full-size build took 1,836 s; at 6 cores 812 s.
 
 Every Verilator model (the reduced and full-size designs and the unit testbenches) is compiled at -O1, its
 evaluation and its construction code alike. The largest coroutine of the generated C++ is now one test of about 800
@@ -1316,26 +1341,24 @@ lines or of branches. The report gives the figure of the full-size build alone o
      - Lines
      - Branches
    * - merged: reduced build, full-size build and unit testbenches
-     - 100% (1,597 of 1,597)
-     - 100% (955 of 955)
-   * - full-size build alone (49 runs)
-     - 99.7% (1,593 of 1,597)
-     - 99.6% (951 of 955)
+     - 100% (1,668 of 1,668)
+     - 100% (987 of 987)
+   * - full-size build alone (52 runs)
+     - 99.8% (1,664 of 1,668)
+     - 99.6% (983 of 987)
 
-All 112 runs of the final ``.ci/run`` (CI run time) passed and gave the figures above. They are the same as in the
-first run, which had 104 runs, before the ``gaps_*`` tests, the OSD register replays ``replay_osd_shadow``,
-``replay_osd_stats`` and ``replay_osd_strobes`` and the shifter testbench's given controls were added. The final run
-took 3,463 s of wall time, 1,948 s of it for the full-size Verilator build, and each random seed took 907 to 1,385 s,
-eight at a time beside the proofs. The first run took 4,363 s of wall time, 2,934 s of it for the full-size Verilator build while the tests, the
-planted faults and the proofs loaded the machine. Each random seed then took 892 to 1,350 s, eight at a time beside
-the proofs.
+All 113 runs of each of the three ``.ci/run`` runs of CI run time passed and gave the figures above. The design
+now has more scored lines than before (1,597 lines and 955 branches), because the decoder core is split into three
+modules and the selection has new stages and enables. The 2-core run took 4,390 s of wall time for coverage, 1,836 s
+of it for the full-size Verilator build beside the proofs.
 
 dv/coverage_waivers.txt holds nine exclusions. The seven of the sliding-window release name the same statements as
 before at their lines in the design with the post-processor. The recovery arm of the decoder core's state register
 now stands for code 7 alone, because the OSD state is the seventh named state, and the bound of the remaining-time
 sum includes O(b) at the largest field values (1,176 cycles a term). The two new exclusions are the odd-width fold of
 the lane adder trees in the OSD selection and threshold units, which is never taken because Z_MAX is a power of two
-in both builds.
+in both builds. The two exclusions of the decoder core follow its state register and remaining-time sum into
+rtl/imb_core_control.sv.
 
 The abort paths of OSD and most expiry arms of the decoder core are now also taken on the full-size build, by
 ``osd_flush_full``, ``osd_reset_full`` and ``osd_expiry_full``. The full-size build alone still misses an expiry in

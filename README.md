@@ -115,7 +115,13 @@ changes below, which the specification states:
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
-| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged, 99.7% and 99.6% on the full-size build alone, 86 of 86 cover properties hit | `make coverage` |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (1,668 and 987), 99.8% and 99.6% on the full-size build alone, 86 of 86 cover properties hit | `make coverage` |
+| CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | 1,246 s (21 minutes), every target passed | `.ci/run` (build/times.txt) |
+| CPU time of each CI target, 8 cores | none stated | lint 60 s, vectors 142 s, test 1,000 s, mutants 706 s, formal 3,110 s, coverage 4,256 s | `.ci/run` (build/times.txt) |
+| CI run, 2 cores (`taskset -c 0,1`) | 100 minutes | 4,622 s (77 minutes), every target passed | `.ci/run` (build/times.txt) |
+| CPU time of each CI target, 2 cores | none stated | lint 61 s, vectors 153 s, test 329 s, mutants 636 s, formal 3,109 s, coverage 4,931 s | `.ci/run` (build/times.txt) |
+| Longest task of `make formal`, process time | 8 minutes | 433 s in the 8-core run and 262 s in the 2-core run; 1,090 s for `latency_osd` `prove_z2` in a 6-core run beside the 2-core run (known issue `formal-time`) | `.ci/run` (`make formal`) |
+| Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s, missed (known issue `verilator-full-size`) | `make coverage` (build step, measured apart) |
 | Cells of the layout build, synthesis | none stated | 389,873 cells, 29,021 registers, 6 SRAM macros | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 433,536 standard cells and 6 SRAM macros, 5.43 mm2 of cells in a 10.36 mm2 core, 52.4% utilization | `make pnr` |
 | Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.684 ns / 5.147 ns | `make pnr` |
