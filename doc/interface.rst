@@ -13,8 +13,9 @@ Parameters
 
 The full build, the layout build and the reduced build used for proofs differ only in the package limits below. The
 register map and the stream layouts are the same in all three. In the layout and reduced builds the geometry fields,
-the commit rounds and the commit mask are held at the widths their limits need, so a larger value written there is
-truncated.
+the commit rounds, the commit mask, the flag beats per round and the flag word indices are held at the widths their
+limits need, so a larger value written there is truncated. ``FW_MAX``, the number of flag words of a window, equals
+``NB_MAX`` in every build.
 
 .. list-table::
    :header-rows: 1
@@ -171,7 +172,8 @@ A job is MB beats, sent as ROUNDS rounds of BEATS_PER_ROUND (BPR) beats, with RO
 (counting from 0) carries block-row k of the syndrome window in ``TDATA[Z-1:0]``. Data bits at and above Z are
 ignored. Beat k belongs to round k / BPR, and its expected round index is the round number (the round index rule of
 the sliding-window mode gives the same values for the at most eight rounds of a job). TLAST must be set on beat MB-1
-and on no other beat of the job.
+and on no other beat of the job. With the erasure-aware priors enabled, every round is followed by flag beats, as
+described in that section.
 
 .. list-table:: TUSER fields
    :header-rows: 1
@@ -307,7 +309,10 @@ Decision stream
    * - 57
      - osd
      - every window converged or was solved by the ordered-statistics post-processor, at least one solved
-   * - 63:58
+   * - 58
+     - erased
+     - at least one erased column counted (erasure-aware priors)
+   * - 63:59
      - reserved
      - zero
 
@@ -315,7 +320,7 @@ Decisions leave in the order in which ingest closed the jobs, one per job. For a
 bit i is the raw bit i XOR the parity of (outcome map row i AND correction). The job is accepted when its status is
 decoded, it converged, every corrected outcome bit selected by the check mask is zero, and its confidence is greater
 than or equal to the threshold. Equality accepts. A job solved by the ordered-statistics post-processor is accepted by
-the rule of that section. A frame-error or timeout decision has accept, converged, osd, iterations, confidence and
+the rule of that section. A job whose erased-column count is greater than the erasure limit is rejected. A frame-error or timeout decision has accept, converged, osd, iterations, confidence and
 correction zero, and carries the raw outcome word as its corrected outcome.
 
 A job that is decided from its priors at iteration zero (zero syndrome and every prior in use non-negative) reports
@@ -699,10 +704,98 @@ The OSD run counter counts every frame whose OSD pass ends with a result (solved
 counter every such pass that solved its frame. They count in the cycle in which the pass ends, so a pass abandoned by
 an expiry or a reset counts in neither. A pass whose result comes in the cycle in which its job expires is
 abandoned too, and its frame leaves as a timeout. The OSD accept counter counts decisions that leave on ``m_axis`` with accept
-1 and converged 0. Two histograms of 16 bins count the decisions that leave with status decoded, the OSD bit set and
-every masked corrected outcome bit zero: the OSD confidence histogram by confidence / 8, the OSD cost histogram by
+1 and converged 0. Two histograms of 16 bins count the decisions that leave with status decoded, the OSD bit set,
+every masked corrected outcome bit zero and no rejection by the erasure limit: the OSD confidence histogram by confidence / 8, the OSD cost histogram by
 min(cost / 16, 15). They follow the snapshot, clear and timing rules of the other counters and the existing
 histogram, which is unchanged.
+
+Erasure-aware priors
+--------------------
+
+A leaked qubit returns a random measurement and gives its data a random Pauli, so every error mechanism at that place
+and round is in error with probability about one half. The readout front end flags leakage, and the aggregator sends
+the flags with the job as flag beats. The erasure-aware priors replace the prior of every flagged column of the job by
+a programmable erasure prior, so that belief propagation does not trust it, OSD ranks it first and the confidence of a
+logical whose support crosses it falls. The feature is a property of the configuration bank: ``CFG_ERASURE.flag_beats``
+(FB) of the bank that a job or attempt is bound to decides how it is framed. With FB = 0 (the reset value) the block
+behaves as described in the rest of this specification, and the erasure sources, the erasure prior and the erasure
+limit of the bank are ignored.
+
+Framing with flag beats
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With FB > 0 every round is BPR detector beats followed by FB flag beats, and a job is ROUNDS x (BPR + FB) beats. Beat
+p of round t (p counting from 0 within the round) is a detector beat that carries block-row t x BPR + p when p < BPR,
+and a flag beat that carries flag word t x FB + (p - BPR) of the window otherwise. Beats are told apart by their
+position alone, so TUSER and the ports are unchanged. Lane i of a flag word is ``TDATA`` bit i, and bits at and above
+Z are ignored. TLAST must be set on the job's last beat, which is the last flag beat of its last round, and the
+outcome word is read from that beat.
+
+Flag beats are not XORed with the previous round and do not enter the zero-syndrome flag. A detector beat of round
+n >= 1 is XORed with the detector beat at the same position of round n - 1. The round index rule applies to every beat
+of a round, flag beats included, and every framing rule of the framing table counts flag beats like detector beats:
+in rules d, e and good, beat MB-1 reads as the job's last beat ROUNDS x (BPR + FB) - 1. Decision latency counts from
+the acceptance of the TLAST beat, a flag beat, and J(b), the admission rule, DEADLINE and the arrival rule are
+unchanged. At BPR 1 and FB 3 an eight-round job is 32 beats, and at BPR 8 a one-round job carries up to 24 flag words
+in 32 beats, within a round of 64 cycles.
+
+The beats of round 0 of an attempt all carry round index 0, flag beats included. A beat of round 0 that is still
+arriving after a reset therefore finds ingest idle and starts a job, and that job is closed as one frame-error
+decision when the first beat of round 1 arrives with index 1 (rule b), or by rule d or e. The detector beats of
+round 0 already behave this way at BPR > 1. After a flush, ingest is in discard with the flushed job as the last job
+started, so the remaining beats of round 0 carry the same tag and are dropped, and the flush's own decision is the
+only one.
+
+Sources and priors
+~~~~~~~~~~~~~~~~~~
+
+A window holds FW_MAX = NB_MAX flag words (24 at full size), and the commit check asks ROUNDS x FB <= FW_MAX. Every
+block-column c of a bank has an erasure source, ``CFG_ERASURE_SOURCE_c``: an enable and a flag word index. Lane i of
+block-column c is erased when its source is enabled and lane i of the source word is set. An erased column is an
+erased lane i < Z of a block-column c < NB. The mapping is lane-aligned, so the aggregator orders each flag word like
+the columns it erases. For the space-time test codes the data columns of a round take the flags of that round's data
+qubits, and its measurement columns those of its ancillas. One source per block-column describes a phenomenological
+noise model exactly. A circuit-level code whose column merges mechanisms from several places and rounds is
+approximated by the flag of one of them.
+
+At initialization every erased column takes ``CFG_ERASURE.prior`` (0 to 127) as its prior in place of the LLR table's
+value, and every other column keeps the table's value. Everything else that reads a prior, the iteration-zero rule
+included, reads the value after this replacement. A window with an erased column is never decided at iteration zero,
+because an erased column at prior 0 says nothing about its data. It runs iteration 1, and a window with a zero
+syndrome converges there with its confidence from the confidence pass. Initialization keeps its length, so J(b), the
+window time and every cycle count of this specification are the same with the feature on or off.
+
+Erased-column count and acceptance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The erased-column count of a window is the number of its erased columns in the block-columns set in
+``CFG_COMMIT_MASK`` for a middle window, and in every block-column for a final window or a job, so each column of an
+attempt's rounds is counted once. The count of an attempt is the sum over its windows, saturating at 65,535.
+
+A decoded attempt whose count is greater than ``CFG_ERASURE.limit`` is rejected, whatever belief propagation or OSD
+found, and every other decision field keeps its value. Otherwise the accept rules above apply unchanged. The reset
+limit of 65,535 rejects nothing, because the count saturates there. The decision beat's erased bit (bit 58) is set for
+a decision with status decoded whose count is at least 1. A frame-error or timeout decision has the erased bit 0.
+
+Sliding-window mode
+~~~~~~~~~~~~~~~~~~~
+
+Each window's flag words are those of its own rounds. Window 0 receives all of them from its flag beats. A later
+window takes words 0 to (W - C) x FB - 1, those of its retained rounds, from words C x FB to W x FB - 1 of the window
+before it, and its new rounds' flag beats carry words (W - C) x FB to W x FB - 1. An erased column of a retained round
+is therefore erased in every window that holds the round, and counted only in the window that commits it or in the
+final window. The copy adds no cycle, so the window time and the overrun rule are unchanged.
+
+Statistics of erasures
+~~~~~~~~~~~~~~~~~~~~~~
+
+Three counters count decisions as they leave on ``m_axis``: the erased counter those with the erased bit set, the
+erased accept counter those with the erased bit and accept set, and the limit-reject counter those with status decoded
+whose count is greater than the limit. The erased-count histogram has 16 bins of min(count, 15) and counts the
+decisions that leave with status decoded and every masked corrected outcome bit zero, whatever the limit decided, so
+that the limit can be chosen from it. A decision rejected by the limit enters neither the confidence histogram nor
+the OSD histograms, so each of those still shows the acceptance that its own threshold gives. The counters and the
+histogram follow the snapshot, clear and timing rules of the other statistics.
 
 Registers
 ---------
@@ -741,9 +834,9 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
    * - 0x000
      - ID
      - RO
-     - 0x494D4203
-     - block identifier and version (0x494D4201 in release 1.0, 0x494D4202 with the sliding-window mode and without
-       the ordered-statistics post-processor)
+     - 0x494D4204
+     - block identifier and version (0x494D4201 in release 1.0, 0x494D4202 with the sliding-window mode, 0x494D4203
+       with the ordered-statistics post-processor and without the erasure-aware priors)
    * - 0x004
      - CTRL
      - RW
@@ -773,7 +866,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - COMMIT_ERROR
      - RO
      - 0
-     - bits 9:0 rules failed by the latest commit check, 0 after a good commit
+     - bits 10:0 rules failed by the latest commit check, 0 after a good commit
    * - 0x020 to 0x034
      - STAT_*
      - RO
@@ -799,6 +892,16 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RO
      - 0
      - snapshots of the OSD run, solved and accept counters
+   * - 0x098, 0x09C, 0x0A0
+     - STAT_ERASED, STAT_ERASED_ACCEPTS, STAT_LIMIT_REJECTS
+     - RO
+     - 0
+     - snapshots of the erased, erased accept and limit-reject counters
+   * - 0x0C0 to 0x0FC
+     - ERASED_HIST_0 to ERASED_HIST_15
+     - RO
+     - 0
+     - snapshot of the erased-count histogram bins
    * - 0x400 to 0x43C
      - OSD_CONF_HIST_0 to OSD_CONF_HIST_15
      - RO
@@ -849,11 +952,21 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RW
      - 0x1FFF_0000
      - bits 6:0 OSD confidence threshold, bits 28:16 OSD cost limit
+   * - 0x124
+     - CFG_ERASURE
+     - RW
+     - 0xFFFF_0000
+     - bits 4:0 flag beats per round FB, bits 14:8 erasure prior, bits 31:16 erasure limit
    * - 0x140 + 4 i
      - CFG_OUTCOME_MAP_i
      - RW
      - 1 << i
      - bits 15:0, bit j set when correction bit j flips outcome bit i
+   * - 0x180 + 4 c
+     - CFG_ERASURE_SOURCE_c
+     - RW
+     - 0
+     - erasure source of block-column c: bit 0 enable, bits 12:8 flag word index
    * - 0x200 + 4 (16 r + s)
      - CFG_SLOT_r_s
      - RW
@@ -873,7 +986,8 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
 Addresses 0x100 to 0x3FF and from 0x1000 up address the shadow configuration bank. The OSD histograms at 0x400 to
 0x47C are unbanked statistics registers. Every access from 0x400 to 0x47F, misaligned ones included, behaves for
 wait states and error responses exactly as an access below 0x100. Addresses 0x480 to 0xFFF are unmapped. Slots 12 to 15 of a block-row read 0 and ignore
-writes. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
+writes. Erasure sources of block-columns at or above NB_MAX (c of 6 and up in the reduced build) read 0 and ignore
+writes. Addresses 0x0A4 to 0x0BC are unmapped. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. IRQ_STATUS bits are set by their events and cleared by
 writing 1. Frame error and tag gap are set when ingest detects them, timeout when a timeout decision leaves on
@@ -949,9 +1063,13 @@ updated. Control, status, interrupt and statistics registers are never locked.
        a block-row below C x BPR is set in ``CFG_COMMIT_MASK``
    * - 9
      - with ``CFG_OSD.enable`` set: 1 <= K <= K_MAX and L <= 4
+   * - 10
+     - with FB > 0: ROUNDS x FB <= FW_MAX, and every enabled erasure source of a block-column below NB names a flag
+       word below ROUNDS x FB
 
 Each rule is checked on its own, so one refused commit can set several bits. Rule 9 is not checked with the OSD
-enable clear. Rules 2 to 5 look at block-rows below
+enable clear. Rule 10 is not checked with FB = 0, whatever the sources hold, so writing FB = 0 alone
+switches the feature off, and it ignores the sources of block-columns at or above NB. Rules 2 to 5 look at block-rows below
 MB only, so slots of block-rows at or above MB never refuse a commit. The column-weight rule counts every
 block-column named by a valid slot of a block-row below MB, including block-columns at or above NB. Rule 8 is not
 checked with the sliding enable clear, whatever C and the mask hold. It looks at the block-rows below C x BPR (below
@@ -975,9 +1093,9 @@ Statistics
 Live counters count decisions as they leave on ``m_axis``: every decision, accepted decisions, converged decisions,
 frame-error decisions and timeout decisions. The tag-gap counter counts when ingest flags a gap. The window and
 overrun counters are described with the sliding-window mode, the OSD counters and histograms with the
-ordered-statistics post-processor. The histogram has 16
+ordered-statistics post-processor, and the erasure counters and histogram with the erasure-aware priors. The histogram has 16
 bins of confidence / 8 and counts the decisions whose acceptance rests on the threshold alone (status decoded,
-converged, every masked check zero). Counters are 32 bits and saturate.
+converged, every masked check zero, not rejected by the erasure limit). Counters are 32 bits and saturate.
 
 ``CMD.snapshot`` copies every live counter into the STAT and HIST registers in one cycle, so software reads a
 consistent set. An event in the snapshot cycle is counted in the live counter but is not in that snapshot. A decision

@@ -65,6 +65,14 @@ package imb_pkg;
   localparam int unsigned OSD_COST_W = 13;
   localparam int unsigned OSD_COST_MAX = (1 << OSD_COST_W) - 1;
 
+  // erasure-aware priors: flag words of a window, flag beats per round, erased-column count
+  localparam int unsigned FW_MAX = NB_MAX;
+  localparam int unsigned FB_W = $clog2(FW_MAX + 1);
+  localparam int unsigned FLAG_W = $clog2(FW_MAX);
+  localparam int unsigned ERASED_W = 16;
+  localparam logic [ERASED_W-1:0] ERASED_MAX = '1;
+  localparam int unsigned ERASED_HIST_BINS = 16;
+
   // number formats
   localparam int unsigned POST_W = 8;
   localparam int unsigned LLR_W = 8;
@@ -102,6 +110,10 @@ package imb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_OSD_RUNS = 14'h008C;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_OSD_SOLVED = 14'h0090;
   localparam logic [APB_ADDR_W-1:0] REG_STAT_OSD_ACCEPTS = 14'h0094;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_ERASED = 14'h0098;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_ERASED_ACCEPTS = 14'h009C;
+  localparam logic [APB_ADDR_W-1:0] REG_STAT_LIMIT_REJECTS = 14'h00A0;
+  localparam logic [APB_ADDR_W-1:0] REG_ERASED_HIST_BASE = 14'h00C0;
   localparam logic [APB_ADDR_W-1:0] REG_OSD_CONF_HIST_BASE = 14'h0400;
   localparam logic [APB_ADDR_W-1:0] REG_OSD_COST_HIST_BASE = 14'h0440;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_GEOMETRY = 14'h0100;
@@ -112,11 +124,13 @@ package imb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_COMMIT_MASK = 14'h0118;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OSD = 14'h011C;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OSD_LIMITS = 14'h0120;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_ERASURE = 14'h0124;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_ERASURE_SOURCE_BASE = 14'h0180;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OUTCOME_MAP = 14'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SLOT_BASE = 14'h0200;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_LLR_BASE = 14'h1000;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SUPPORT_BASE = 14'h2000;
-  localparam logic [31:0] ID_VALUE = 32'h494D_4203;
+  localparam logic [31:0] ID_VALUE = 32'h494D_4204;
   localparam int unsigned STAT_COUNTERS = 6;
   localparam int unsigned HIST_BINS = 16;
 
@@ -127,6 +141,7 @@ package imb_pkg;
   localparam logic [OSD_K_W-1:0] OSD_K_RESET = OSD_K_W'((K_MAX < 32) ? K_MAX : 32);
   localparam logic [OSD_ORDER_W-1:0] OSD_ORDER_RESET = OSD_ORDER_W'(4);
   localparam logic [OSD_COST_W-1:0] OSD_COST_LIMIT_RESET = OSD_COST_W'(OSD_COST_MAX);
+  localparam logic [ERASED_W-1:0] ERASURE_LIMIT_RESET = ERASED_MAX;
 
   // worst-case core time of one job: JOB_FIXED + 2*NB + (cap + 1)*max(MB, D) + 3*D
   localparam int unsigned JOB_FIXED_CYCLES = 16;
@@ -190,10 +205,29 @@ package imb_pkg;
     logic [OSD_COST_W-1:0] cost_limit;
   } osd_cfg_t;
 
+  // erasure source of a block-column: lane i is erased when the source is enabled and lane i of flag word
+  // word is set
+  typedef struct packed {
+    logic enable;
+    logic [FLAG_W-1:0] word;
+  } erasure_source_t;
+
+  // erasure-aware priors of a bank, off with flag_beats 0
+  typedef struct packed {
+    logic [FB_W-1:0] flag_beats;
+    logic [QMAG_W-1:0] prior;
+    logic [ERASED_W-1:0] limit;
+    erasure_source_t [NB_MAX-1:0] source;
+  } erasure_cfg_t;
+
+  // flag words of one window buffer, word t*FB + f from flag beat f of window round t
+  typedef lane_mask_t [FW_MAX-1:0] flag_words_t;
+
   typedef struct packed {
     geometry_t geometry;
     sliding_cfg_t sliding;
     osd_cfg_t osd;
+    erasure_cfg_t erasure;
     row_slots_t [MB_MAX-1:0] rows;
     logic [NORM_W-1:0] norm;
     logic [ITER_W-1:0] iter_cap;
@@ -207,7 +241,7 @@ package imb_pkg;
   typedef bank_cfg_t [BANKS-1:0] bank_cfg_array_t;
 
   // commit validation failures, one bit per rule
-  localparam int unsigned CERR_W = 10;
+  localparam int unsigned CERR_W = 11;
   localparam int unsigned CERR_GEOMETRY = 0;
   localparam int unsigned CERR_FRAMING = 1;
   localparam int unsigned CERR_SLOT_COL = 2;
@@ -218,6 +252,7 @@ package imb_pkg;
   localparam int unsigned CERR_DECODE = 7;
   localparam int unsigned CERR_SLIDING = 8;
   localparam int unsigned CERR_OSD = 9;
+  localparam int unsigned CERR_ERASURE = 10;
 
   // apb to code store
   typedef struct packed {
@@ -299,6 +334,7 @@ package imb_pkg;
     logic [CORRECTION_W-1:0] correction;
     logic osd;
     logic [OSD_COST_W-1:0] osd_cost;
+    logic [ERASED_W-1:0] erased;
   } core_token_t;
 
   // confidence pass
@@ -318,9 +354,10 @@ package imb_pkg;
   } conf_result_t;
 
   // decision beat on m_axis tdata, lsb first: tag, accept, converged, status,
-  // iterations, confidence, correction, corrected outcome, osd
+  // iterations, confidence, correction, corrected outcome, osd, erased
   typedef struct packed {
-    logic [5:0] reserved;
+    logic [4:0] reserved;
+    logic erased;
     logic osd;
     logic [OUTCOME_W-1:0] corrected;
     logic [CORRECTION_W-1:0] correction;
@@ -354,6 +391,10 @@ package imb_pkg;
   } ingest_event_t;
 
   typedef struct packed {
+    logic [ERASED_HIST_BINS-1:0][31:0] erased_hist;
+    logic [31:0] limit_rejects;
+    logic [31:0] erased_accepts;
+    logic [31:0] erased_decisions;
     logic [HIST_BINS-1:0][31:0] osd_cost_hist;
     logic [HIST_BINS-1:0][31:0] osd_conf_hist;
     logic [31:0] osd_accepts;
