@@ -46,6 +46,7 @@ module imb_top
 
   // code store
   bank_cfg_array_t                                    store_cfg;
+  flag_words_t     [     WINDOWS-1:0]                ingest_core_flags;
   logic                                               store_active_bank;
   logic                                               store_configured;
   logic             [        BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
