@@ -14,8 +14,9 @@ Parameters
 The full build, the layout build and the reduced build used for proofs differ only in the package limits below. The
 register map and the stream layouts are the same in all three. In the layout and reduced builds the geometry fields,
 the commit rounds, the commit mask, the flag beats per round and the flag word indices are held at the widths their
-limits need, so a larger value written there is truncated. ``FW_MAX``, the number of flag words of a window, equals
-``NB_MAX`` in every build.
+limits need, so a larger value written there is truncated. The flag beats per round and the flag word index are 5 bits
+wide in the full and layout builds and 3 bits wide in the reduced build, where FB = 8 therefore reads back as 0 and
+turns the feature off.
 
 .. list-table::
    :header-rows: 1
@@ -70,6 +71,11 @@ limits need, so a larger value written there is truncated. ``FW_MAX``, the numbe
      - 16
      - 6
      - largest OSD candidate count K
+   * - ``FW_MAX``
+     - 24
+     - 24
+     - 6
+     - flag words of a window (``NB_MAX``)
 
 The file lists are ``rtl/imb.f`` (full), ``rtl/imb_layout.f`` (layout, ``IMB_LAYOUT``) and ``rtl/imb_small.f``
 (reduced, ``IMB_SMALL``).
@@ -371,7 +377,8 @@ of the attempt only, and the raw-outcome word in that beat.
 Window 0 is received as a job is: beat k of the window (k from 0 to MB - 1) carries block-row k. Each later window
 receives only its C new rounds, whose beats carry block-rows (W - C) BPR to MB - 1 of that window in order. The other
 block-rows of a later window, 0 to (W - C) BPR - 1, are the carry of the window before it (below). A beat that
-carries block-row MB - 1 ends its window.
+carries block-row MB - 1 ends its window. With flag beats (FB > 0) the beat that ends a window is the last flag beat
+of the window's last round, and a later window receives C x (BPR + FB) beats.
 
 Detector formation runs on across windows: the detector bits of a beat of round n >= 1 of the attempt are its raw
 bits XOR the raw bits of the beat at the same position of round n - 1, whichever window that round belongs to. Only
@@ -383,7 +390,8 @@ Round index
 The round index in TUSER is 0 for the first round of an attempt or job only. Round n >= 1 carries the index
 ((n - 1) mod 7) + 1, so the indices run 0, 1, 2, ..., 7, 1, 2, ..., 7, 1, and so on. For a job of at most eight
 rounds this is the round number itself, as in window mode. A beat of a later round can therefore never be taken for
-the start of an attempt after a reset, a flush or a frame error.
+the start of an attempt after a reset, a flush or a frame error. Beats of round 0 can, as the framing section
+describes for BPR > 1 and for flag beats.
 
 Carry
 ~~~~~
@@ -532,8 +540,9 @@ Errors and commands during an attempt
        timeout. A final window whose deadline expires while it is queued behind the attempt's previous window is
        returned as a timeout when the decoder has finished that window.
    * - reset
-     - The attempt is discarded without a decision. Its later beats carry round indices other than 0 and are dropped up
-       to and including the attempt's TLAST beat.
+     - The attempt is discarded without a decision. Its beats of later rounds carry round indices other than 0 and are
+       dropped up to and including the attempt's TLAST beat. A beat of round 0 that arrives after the reset starts a
+       job that ends as one frame-error decision.
    * - output backpressure
      - Windows are decoded and carried as usual until the decoder holds a finished result that the decision unit
        cannot take. Ingest then stops at the first beat that needs a window buffer.
@@ -715,8 +724,8 @@ Erasure-aware priors
 A leaked qubit returns a random measurement and gives its data a random Pauli, so every error mechanism at that place
 and round is in error with probability about one half. The readout front end flags leakage, and the aggregator sends
 the flags with the job as flag beats. The erasure-aware priors replace the prior of every flagged column of the job by
-a programmable erasure prior, so that belief propagation does not trust it, OSD ranks it first and the confidence of a
-logical whose support crosses it falls. The feature is a property of the configuration bank: ``CFG_ERASURE.flag_beats``
+a programmable erasure prior, so that belief propagation does not trust it and the confidence of a logical whose
+support crosses it falls. The feature is a property of the configuration bank: ``CFG_ERASURE.flag_beats``
 (FB) of the bank that a job or attempt is bound to decides how it is framed. With FB = 0 (the reset value) the block
 behaves as described in the rest of this specification, and the erasure sources, the erasure prior and the erasure
 limit of the bank are ignored.
@@ -791,7 +800,8 @@ Statistics of erasures
 
 Three counters count decisions as they leave on ``m_axis``: the erased counter those with the erased bit set, the
 erased accept counter those with the erased bit and accept set, and the limit-reject counter those with status decoded
-whose count is greater than the limit. The erased-count histogram has 16 bins of min(count, 15) and counts the
+whose count is greater than the limit. The erased-count histogram has 16 bins of min(count / 2^s, 15), where s is
+``CFG_ERASURE.bin_shift`` (0 to 7) of the decision's bank, and counts the
 decisions that leave with status decoded and every masked corrected outcome bit zero, whatever the limit decided, so
 that the limit can be chosen from it. A decision rejected by the limit enters neither the confidence histogram nor
 the OSD histograms, so each of those still shows the acceptance that its own threshold gives. The counters and the
@@ -956,7 +966,8 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - CFG_ERASURE
      - RW
      - 0xFFFF_0000
-     - bits 4:0 flag beats per round FB, bits 14:8 erasure prior, bits 31:16 erasure limit
+     - bits 4:0 flag beats per round FB, bits 7:5 histogram bin shift s, bits 14:8 erasure prior, bits 31:16 erasure
+       limit
    * - 0x140 + 4 i
      - CFG_OUTCOME_MAP_i
      - RW
@@ -987,7 +998,7 @@ Addresses 0x100 to 0x3FF and from 0x1000 up address the shadow configuration ban
 0x47C are unbanked statistics registers. Every access from 0x400 to 0x47F, misaligned ones included, behaves for
 wait states and error responses exactly as an access below 0x100. Addresses 0x480 to 0xFFF are unmapped. Slots 12 to 15 of a block-row read 0 and ignore
 writes. Erasure sources of block-columns at or above NB_MAX (c of 6 and up in the reduced build) read 0 and ignore
-writes. Addresses 0x0A4 to 0x0BC are unmapped. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
+writes. Addresses 0x0A4 to 0x0BC and 0x1E0 to 0x1FC are unmapped. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. IRQ_STATUS bits are set by their events and cleared by
 writing 1. Frame error and tag gap are set when ingest detects them, timeout when a timeout decision leaves on

@@ -72,6 +72,7 @@ package imb_pkg;
   localparam int unsigned ERASED_W = 16;
   localparam logic [ERASED_W-1:0] ERASED_MAX = '1;
   localparam int unsigned ERASED_HIST_BINS = 16;
+  localparam int unsigned ERASED_BIN_SHIFT_W = 3;
 
   // number formats
   localparam int unsigned POST_W = 8;
@@ -215,6 +216,7 @@ package imb_pkg;
   // erasure-aware priors of a bank, off with flag_beats 0
   typedef struct packed {
     logic [FB_W-1:0] flag_beats;
+    logic [ERASED_BIN_SHIFT_W-1:0] bin_shift;
     logic [QMAG_W-1:0] prior;
     logic [ERASED_W-1:0] limit;
     erasure_source_t [NB_MAX-1:0] source;
