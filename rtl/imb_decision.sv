@@ -4,7 +4,7 @@ module imb_decision
     input logic clk_i,
     input logic rst_ni,
 
-    // only the decision fields and the deadline of each bank are read
+    // only the decision fields, the erasure limit and the deadline of each bank are read
     /* verilator lint_off UNUSEDSIGNAL */
     input bank_cfg_array_t store_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,11 +25,17 @@ module imb_decision
     output stats_event_t decision_stats_event_o
 );
 
+  localparam int unsigned ERASED_BIN_W = $clog2(ERASED_HIST_BINS);
+
+  // the erasure fields sit above the older ones, which keep their offsets
   typedef struct packed {
-    logic [OSD_COST_W-1:0] osd_cost;
-    logic                  osd_hist_eligible;
-    logic                  hist_eligible;
-    decision_beat_t        beat;
+    logic [ERASED_BIN_W-1:0] erased_bin;
+    logic                    erased_hist_eligible;
+    logic                    limit_reject;
+    logic [OSD_COST_W-1:0]   osd_cost;
+    logic                    osd_hist_eligible;
+    logic                    hist_eligible;
+    decision_beat_t          beat;
   } out_entry_t;
 
   localparam int unsigned ENTRY_W = $bits(out_entry_t);
@@ -46,6 +52,10 @@ module imb_decision
   logic       [CORRECTION_W-1:0]                token_correction;
   logic       [   OUTCOME_W-1:0]                token_corrected;
   logic                                         token_checks_pass;
+  logic       [    ERASED_W-1:0]                token_erasure_limit;
+  logic                                         token_over_limit;
+  logic                                         token_limit_reject;
+  logic       [ERASED_BIN_W-1:0]                token_erased_bin;
   logic                                         token_take;
   out_entry_t                                   fifo_push_entry;
   out_entry_t                                   fifo_pop_entry;
@@ -70,6 +80,7 @@ module imb_decision
   assign token_osd_accept = store_cfg_i[core_decision_token_i.bank].osd.accept;
   assign token_osd_threshold = store_cfg_i[core_decision_token_i.bank].osd.threshold;
   assign token_osd_cost_limit = store_cfg_i[core_decision_token_i.bank].osd.cost_limit;
+  assign token_erasure_limit = store_cfg_i[core_decision_token_i.bank].erasure.limit;
   assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
   assign token_correction = token_decoded ? core_decision_token_i.correction : '0;
 
@@ -85,6 +96,13 @@ module imb_decision
                                  && (core_decision_token_i.confidence >= token_osd_threshold)
                                  && (core_decision_token_i.osd_cost <= token_osd_cost_limit);
 
+  // erasure limit and histogram bin
+  assign token_over_limit = (core_decision_token_i.erased > token_erasure_limit);
+  assign token_limit_reject = token_decoded && token_over_limit;
+  assign token_erased_bin = (core_decision_token_i.erased >= ERASED_W'(ERASED_HIST_BINS - 1))
+                            ? ERASED_BIN_W'(ERASED_HIST_BINS - 1)
+                            : core_decision_token_i.erased[ERASED_BIN_W-1:0];
+
   always_comb begin
     fifo_push_entry = '0;
     fifo_push_entry.beat.tag = core_decision_token_i.tag;
@@ -96,10 +114,18 @@ module imb_decision
       fifo_push_entry.beat.confidence = core_decision_token_i.confidence;
       fifo_push_entry.beat.correction = token_correction;
       fifo_push_entry.beat.osd = core_decision_token_i.osd;
-      fifo_push_entry.hist_eligible = core_decision_token_i.converged && token_checks_pass;
-      fifo_push_entry.osd_hist_eligible = core_decision_token_i.osd && token_checks_pass;
+      fifo_push_entry.beat.erased = (core_decision_token_i.erased != '0);
+      fifo_push_entry.hist_eligible = core_decision_token_i.converged && token_checks_pass
+                                      && !token_limit_reject;
+      fifo_push_entry.osd_hist_eligible = core_decision_token_i.osd && token_checks_pass
+                                          && !token_limit_reject;
       fifo_push_entry.osd_cost = core_decision_token_i.osd_cost;
-      if (core_decision_token_i.converged) begin
+      fifo_push_entry.limit_reject = token_limit_reject;
+      fifo_push_entry.erased_hist_eligible = token_checks_pass;
+      fifo_push_entry.erased_bin = token_erased_bin;
+      if (token_limit_reject) begin
+        fifo_push_entry.beat.accept = 1'b0;
+      end else if (core_decision_token_i.converged) begin
         fifo_push_entry.beat.accept = token_checks_pass
                                       && (core_decision_token_i.confidence >= token_threshold);
       end else begin
@@ -148,6 +174,9 @@ module imb_decision
       decision_stats_event_o.hist_eligible = fifo_pop_entry.hist_eligible;
       decision_stats_event_o.osd_hist_eligible = fifo_pop_entry.osd_hist_eligible;
       decision_stats_event_o.osd_cost = fifo_pop_entry.osd_cost;
+      decision_stats_event_o.erased_hist_eligible = fifo_pop_entry.erased_hist_eligible;
+      decision_stats_event_o.limit_reject = fifo_pop_entry.limit_reject;
+      decision_stats_event_o.erased_bin = fifo_pop_entry.erased_bin;
       decision_stats_event_o.beat = fifo_pop_entry.beat;
     end
   end

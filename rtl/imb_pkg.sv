@@ -369,10 +369,14 @@ package imb_pkg;
     logic [TAG_W-1:0] tag;
   } decision_beat_t;
 
+  // decision leaving on m_axis, with its erased-count bin min(count, 15)
   typedef struct packed {
     logic valid;
     logic hist_eligible;
     logic osd_hist_eligible;
+    logic erased_hist_eligible;
+    logic limit_reject;
+    logic [$clog2(ERASED_HIST_BINS)-1:0] erased_bin;
     logic [OSD_COST_W-1:0] osd_cost;
     decision_beat_t beat;
   } stats_event_t;

@@ -3,7 +3,8 @@ module imb_decision_sva
 #(
     parameter int unsigned FIFO_COUNT_W = $clog2(OUT_FIFO_DEPTH + 1),
     parameter int unsigned BEAT_W = $bits(decision_beat_t),
-    parameter int unsigned ENTRY_W = BEAT_W + 2 + OSD_COST_W
+    parameter int unsigned ERASED_BIN_W = $clog2(ERASED_HIST_BINS),
+    parameter int unsigned ENTRY_W = BEAT_W + 2 + OSD_COST_W + 2 + ERASED_BIN_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,6 +34,11 @@ module imb_decision_sva
   logic push_eligible;
   logic push_osd_eligible;
   logic [OSD_COST_W-1:0] push_osd_cost;
+  logic push_limit_reject;
+  logic push_erased_eligible;
+  logic [ERASED_BIN_W-1:0] push_erased_bin;
+  logic token_over_limit;
+  logic token_accept_without_limit;
   osd_cfg_t token_osd_cfg;
   logic token_checks_pass;
   logic token_osd_accept;
@@ -64,6 +70,9 @@ module imb_decision_sva
   assign push_eligible = fifo_push_entry[BEAT_W];
   assign push_osd_eligible = fifo_push_entry[BEAT_W+1];
   assign push_osd_cost = fifo_push_entry[BEAT_W+2+:OSD_COST_W];
+  assign push_limit_reject = fifo_push_entry[BEAT_W+2+OSD_COST_W];
+  assign push_erased_eligible = fifo_push_entry[BEAT_W+3+OSD_COST_W];
+  assign push_erased_bin = fifo_push_entry[BEAT_W+4+OSD_COST_W+:ERASED_BIN_W];
   assign token_osd_cfg = store_cfg_i[core_decision_token_i.bank].osd;
   assign token_checks_pass =
       ((push_beat.corrected & store_cfg_i[core_decision_token_i.bank].check_mask) == '0);
@@ -71,6 +80,12 @@ module imb_decision_sva
                             && (core_decision_token_i.confidence >= token_osd_cfg.threshold)
                             && (core_decision_token_i.osd_cost <= token_osd_cfg.cost_limit);
   assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
+  assign token_over_limit =
+      (core_decision_token_i.erased > store_cfg_i[core_decision_token_i.bank].erasure.limit);
+  assign token_accept_without_limit = token_decoded && token_checks_pass
+      && (core_decision_token_i.converged
+          ? (core_decision_token_i.confidence >= store_cfg_i[core_decision_token_i.bank].threshold)
+          : token_osd_accept);
   assign token_waiting = core_decision_token_valid_i && !decision_core_token_ready_o;
   assign axis_take = m_axis_tvalid_o && m_axis_tready_i;
   assign axis_waiting = m_axis_tvalid_o && !m_axis_tready_i;
@@ -211,20 +226,47 @@ module imb_decision_sva
   a_eligible_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_take |-> push_eligible == (token_decoded && core_decision_token_i.converged
-        && ((push_beat.corrected & store_cfg_i[core_decision_token_i.bank].check_mask) == '0)));
+        && ((push_beat.corrected & store_cfg_i[core_decision_token_i.bank].check_mask) == '0)
+        && !token_over_limit));
 
   a_osd_eligible_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_take |-> (push_osd_eligible == (token_decoded && core_decision_token_i.osd
-                                          && token_checks_pass))
+                                          && token_checks_pass && !token_over_limit))
                    && (push_osd_cost == (token_decoded ? core_decision_token_i.osd_cost : '0)));
 
   // a converged token is judged by the threshold alone, whatever its osd bit
   a_accept_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    token_take |-> push_beat.accept == (push_eligible
-        && (core_decision_token_i.confidence >= store_cfg_i[core_decision_token_i.bank].threshold)
-        || (token_decoded && !core_decision_token_i.converged && token_osd_accept)));
+    token_take |-> push_beat.accept == (token_accept_without_limit && !token_over_limit));
+
+  // erasure limit, erased bit and histogram bin
+  a_limit_reject_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (push_limit_reject == (token_decoded && token_over_limit)));
+
+  a_erased_bit_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (push_beat.erased == (token_decoded && (core_decision_token_i.erased != '0))));
+
+  a_erased_eligible_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take |-> (push_erased_eligible == (token_decoded && token_checks_pass)));
+
+  a_erased_bin_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && push_erased_eligible
+    |-> (int'(push_erased_bin) == ((int'(core_decision_token_i.erased) > ERASED_HIST_BINS - 1)
+                                   ? ERASED_HIST_BINS - 1 : int'(core_decision_token_i.erased))));
+
+  // the limit leaves every field but accept as it was
+  a_limit_keeps_fields :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && push_limit_reject
+    |-> !push_beat.accept && (push_beat.converged == core_decision_token_i.converged)
+        && (push_beat.confidence == core_decision_token_i.confidence)
+        && (push_beat.correction == core_decision_token_i.correction)
+        && (push_beat.osd == core_decision_token_i.osd) && push_beat.erased);
 
   a_push_osd :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -256,7 +298,8 @@ module imb_decision_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axis_tvalid_o && (axis_beat.status != 2'(STATUS_DECODED))
     |-> !axis_beat.accept && !axis_beat.converged && (axis_beat.iterations == '0)
-        && (axis_beat.confidence == '0) && (axis_beat.correction == '0) && !axis_beat.osd);
+        && (axis_beat.confidence == '0) && (axis_beat.correction == '0) && !axis_beat.osd
+        && !axis_beat.erased);
 
   a_axis_accept_converged :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -280,6 +323,17 @@ module imb_decision_sva
     axis_take && decision_stats_event_o.osd_hist_eligible
     |-> (axis_beat.status == 2'(STATUS_DECODED)) && axis_beat.osd);
 
+  a_stats_erasure :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axis_take && (decision_stats_event_o.limit_reject || decision_stats_event_o.erased_hist_eligible)
+    |-> (axis_beat.status == 2'(STATUS_DECODED)));
+
+  a_stats_limit_reject :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axis_take && decision_stats_event_o.limit_reject
+    |-> !axis_beat.accept && axis_beat.erased && !decision_stats_event_o.hist_eligible
+        && !decision_stats_event_o.osd_hist_eligible);
+
   c_accept_at_threshold :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     token_take && token_decoded && core_decision_token_i.converged
@@ -295,6 +349,18 @@ module imb_decision_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     token_take && token_decoded && core_decision_token_i.osd && token_checks_pass
     && token_osd_cfg.accept && (core_decision_token_i.osd_cost > token_osd_cfg.cost_limit));
+
+  c_limit_reject :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && token_decoded && token_over_limit);
+
+  c_limit_reject_of_accept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && token_over_limit && token_accept_without_limit);
+
+  c_erased_accept :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_take && push_beat.erased && push_beat.accept);
 
   c_output_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fifo_full && core_decision_token_valid_i);
