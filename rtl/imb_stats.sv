@@ -33,10 +33,13 @@ module imb_stats
     COUNT_OVERRUNS = 7,
     COUNT_OSD_RUNS = 8,
     COUNT_OSD_SOLVED = 9,
-    COUNT_OSD_ACCEPTS = 10
+    COUNT_OSD_ACCEPTS = 10,
+    COUNT_ERASED = 11,
+    COUNT_ERASED_ACCEPTS = 12,
+    COUNT_LIMIT_REJECTS = 13
   } counter_e;
 
-  localparam int unsigned COUNTERS = COUNT_OSD_ACCEPTS + 1;
+  localparam int unsigned COUNTERS = COUNT_LIMIT_REJECTS + 1;
   localparam int unsigned DECISION_COUNTERS = COUNT_TIMEOUTS + 1;
 
   typedef logic [COUNTER_W-1:0] counter_t;
@@ -45,6 +48,17 @@ module imb_stats
   counter_t        [        HIST_BINS-1:0] live_hist_q;
   counter_t        [        HIST_BINS-1:0] live_osd_conf_hist_q;
   counter_t        [        HIST_BINS-1:0] live_osd_cost_hist_q;
+  counter_t        [ ERASED_HIST_BINS-1:0] live_erased_hist_q;
+  logic                                    erased_increment;
+  logic                                    erased_increment_q;
+  logic                                    erased_accept_increment;
+  logic                                    erased_accept_increment_q;
+  logic                                    limit_reject_increment;
+  logic                                    limit_reject_increment_q;
+  logic            [ ERASED_HIST_BINS-1:0] erased_hit;
+  logic            [ ERASED_HIST_BINS-1:0] erased_hist_increment_q;
+  counter_t        [ ERASED_HIST_BINS-1:0] erased_hist_next;
+  logic            [ ERASED_HIST_BINS-1:0] erased_hist_full;
   logic                                    osd_accept_increment;
   logic                                    osd_accept_increment_q;
   logic            [        HIST_BINS-1:0] osd_conf_hit;
@@ -86,6 +100,12 @@ module imb_stats
   assign osd_accept_increment = decision_stats_event_i.valid && decision_stats_event_i.beat.accept
                                 && !decision_stats_event_i.beat.converged;
 
+  // erased, erased accept and limit-reject counters
+  assign erased_increment = decision_stats_event_i.valid && decision_stats_event_i.beat.erased;
+  assign erased_accept_increment = erased_increment && decision_stats_event_i.beat.accept;
+  assign limit_reject_increment = decision_stats_event_i.valid
+                                  && decision_stats_event_i.limit_reject;
+
   assign event_bin = decision_stats_event_i.beat.confidence[CONF_W-1:HIST_SHIFT];
 
   // costs of 256 and more share the last bin
@@ -110,6 +130,12 @@ module imb_stats
                                  && decision_stats_event_i.osd_hist_eligible;
   end
 
+  always_comb begin
+    erased_hit = '0;
+    erased_hit[decision_stats_event_i.erased_bin] = decision_stats_event_i.valid
+        && decision_stats_event_i.erased_hist_eligible;
+  end
+
   // The decoded decision event is registered before it enables a counter, to keep
   // m_axis_tready_i off the counter enables. A decision counts one cycle after it leaves.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -119,12 +145,20 @@ module imb_stats
       osd_accept_increment_q <= 1'b0;
       osd_conf_increment_q <= '0;
       osd_cost_increment_q <= '0;
+      erased_increment_q <= 1'b0;
+      erased_accept_increment_q <= 1'b0;
+      limit_reject_increment_q <= 1'b0;
+      erased_hist_increment_q <= '0;
     end else begin
       decision_increment_q <= decision_increment;
       hist_increment_q <= hist_increment;
       osd_accept_increment_q <= osd_accept_increment;
       osd_conf_increment_q <= osd_conf_hit;
       osd_cost_increment_q <= osd_cost_hit;
+      erased_increment_q <= erased_increment;
+      erased_accept_increment_q <= erased_accept_increment;
+      limit_reject_increment_q <= limit_reject_increment;
+      erased_hist_increment_q <= erased_hit;
     end
   end
 
@@ -138,6 +172,9 @@ module imb_stats
     count_increment[COUNT_OSD_RUNS] = core_stats_osd_i.run;
     count_increment[COUNT_OSD_SOLVED] = core_stats_osd_i.solved;
     count_increment[COUNT_OSD_ACCEPTS] = osd_accept_increment_q;
+    count_increment[COUNT_ERASED] = erased_increment_q;
+    count_increment[COUNT_ERASED_ACCEPTS] = erased_accept_increment_q;
+    count_increment[COUNT_LIMIT_REJECTS] = limit_reject_increment_q;
   end
 
   // Next values with their carry out, which also flags saturation. The carry
@@ -150,6 +187,10 @@ module imb_stats
     assign {hist_full[bin], hist_next[bin]} = {1'b0, live_hist_q[bin]} + 1'b1;
     assign {osd_conf_full[bin], osd_conf_next[bin]} = {1'b0, live_osd_conf_hist_q[bin]} + 1'b1;
     assign {osd_cost_full[bin], osd_cost_next[bin]} = {1'b0, live_osd_cost_hist_q[bin]} + 1'b1;
+  end
+
+  for (genvar bin = 0; bin < ERASED_HIST_BINS; bin++) begin : g_erased_hist_next
+    assign {erased_hist_full[bin], erased_hist_next[bin]} = {1'b0, live_erased_hist_q[bin]} + 1'b1;
   end
 
   // live counters, saturating; a clear drops the increment of its own cycle
@@ -197,6 +238,18 @@ module imb_stats
     end
   end
 
+  for (genvar bin = 0; bin < ERASED_HIST_BINS; bin++) begin : g_erased_hist
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_erased_hist_q[bin] <= '0;
+      end else if (regfile_stats_clear_i) begin
+        live_erased_hist_q[bin] <= '0;
+      end else if (erased_hist_increment_q[bin] && !erased_hist_full[bin]) begin
+        live_erased_hist_q[bin] <= erased_hist_next[bin];
+      end
+    end
+  end
+
   // snapshot takes the values held before this cycle's increment or clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,6 +269,10 @@ module imb_stats
       snapshot_q.osd_accepts <= live_count_q[COUNT_OSD_ACCEPTS];
       snapshot_q.osd_conf_hist <= live_osd_conf_hist_q;
       snapshot_q.osd_cost_hist <= live_osd_cost_hist_q;
+      snapshot_q.erased_decisions <= live_count_q[COUNT_ERASED];
+      snapshot_q.erased_accepts <= live_count_q[COUNT_ERASED_ACCEPTS];
+      snapshot_q.limit_rejects <= live_count_q[COUNT_LIMIT_REJECTS];
+      snapshot_q.erased_hist <= live_erased_hist_q;
     end
   end
 

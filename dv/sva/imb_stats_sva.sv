@@ -1,24 +1,25 @@
 module imb_stats_sva
   import imb_pkg::*;
 (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input stats_event_t                              decision_stats_event_i,
+    input logic                                         clk_i,
+    input logic                                         rst_ni,
+    input stats_event_t                                 decision_stats_event_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input ingest_event_t                             ingest_stats_event_i,
+    input ingest_event_t                                ingest_stats_event_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                      core_stats_window_i,
-    input osd_event_t                                core_stats_osd_i,
-    input logic                                      regfile_stats_snapshot_i,
-    input logic                                      regfile_stats_clear_i,
-    input stats_snapshot_t                           stats_regfile_snapshot_o,
-    input logic            [STAT_COUNTERS+4:0][31:0] live_count_q,
-    input logic            [    HIST_BINS-1:0][31:0] live_hist_q,
-    input logic            [    HIST_BINS-1:0][31:0] live_osd_conf_hist_q,
-    input logic            [    HIST_BINS-1:0][31:0] live_osd_cost_hist_q
+    input logic                                         core_stats_window_i,
+    input osd_event_t                                   core_stats_osd_i,
+    input logic                                         regfile_stats_snapshot_i,
+    input logic                                         regfile_stats_clear_i,
+    input stats_snapshot_t                              stats_regfile_snapshot_o,
+    input logic            [   STAT_COUNTERS+7:0][31:0] live_count_q,
+    input logic            [       HIST_BINS-1:0][31:0] live_hist_q,
+    input logic            [       HIST_BINS-1:0][31:0] live_osd_conf_hist_q,
+    input logic            [       HIST_BINS-1:0][31:0] live_osd_cost_hist_q,
+    input logic            [ERASED_HIST_BINS-1:0][31:0] live_erased_hist_q
 );
 
-  localparam int unsigned COUNTERS = STAT_COUNTERS + 5;
+  localparam int unsigned COUNTERS = STAT_COUNTERS + 8;
   localparam int unsigned SUM_W = 32 + $clog2(HIST_BINS) + 1;
 
   // counter order of the live counters
@@ -33,10 +34,18 @@ module imb_stats_sva
   localparam int unsigned OSD_RUNS = 8;
   localparam int unsigned OSD_SOLVED = 9;
   localparam int unsigned OSD_ACCEPTS = 10;
+  localparam int unsigned ERASED = 11;
+  localparam int unsigned ERASED_ACCEPTS = 12;
+  localparam int unsigned LIMIT_REJECTS = 13;
 
   logic [SUM_W-1:0] hist_sum;
   logic [SUM_W-1:0] osd_conf_sum;
   logic [SUM_W-1:0] osd_cost_sum;
+  logic [SUM_W-1:0] erased_sum;
+  logic [2:0] erasure_left_q;
+  logic [ERASED_HIST_BINS-1:0] erased_bin_left_q;
+  logic [ERASED_HIST_BINS-1:0] previous_erased_bin_q;
+  logic [ERASED_HIST_BINS-1:0][31:0] previous_erased_hist_q;
   logic osd_accept_left_q;
   logic [HIST_BINS-1:0] osd_conf_left_q;
   logic [HIST_BINS-1:0] osd_cost_left_q;
@@ -74,6 +83,13 @@ module imb_stats_sva
     end
   end
 
+  always_comb begin
+    erased_sum = '0;
+    for (int bin = 0; bin < ERASED_HIST_BINS; bin++) begin
+      erased_sum = erased_sum + SUM_W'(live_erased_hist_q[bin]);
+    end
+  end
+
   assign osd_cost_bin = (int'(decision_stats_event_i.osd_cost) / 16 > 15)
                         ? 15 : int'(decision_stats_event_i.osd_cost) / 16;
 
@@ -88,13 +104,24 @@ module imb_stats_sva
       osd_accept_left_q <= 1'b0;
       osd_conf_left_q <= '0;
       osd_cost_left_q <= '0;
+      erasure_left_q <= '0;
+      erased_bin_left_q <= '0;
     end else begin
       decision_left_q <= '0;
       bin_left_q <= '0;
       osd_accept_left_q <= 1'b0;
       osd_conf_left_q <= '0;
       osd_cost_left_q <= '0;
+      erasure_left_q <= '0;
+      erased_bin_left_q <= '0;
       if (decision_stats_event_i.valid) begin
+        erasure_left_q[0] <= decision_stats_event_i.beat.erased;
+        erasure_left_q[1] <= decision_stats_event_i.beat.erased
+                             && decision_stats_event_i.beat.accept;
+        erasure_left_q[2] <= decision_stats_event_i.limit_reject;
+        if (decision_stats_event_i.erased_hist_eligible) begin
+          erased_bin_left_q[decision_stats_event_i.erased_bin] <= 1'b1;
+        end
         osd_accept_left_q <= decision_stats_event_i.beat.accept
                              && !decision_stats_event_i.beat.converged;
         if (decision_stats_event_i.osd_hist_eligible) begin
@@ -122,6 +149,9 @@ module imb_stats_sva
     event_increment[OSD_RUNS] = core_stats_osd_i.run;
     event_increment[OSD_SOLVED] = core_stats_osd_i.solved;
     event_increment[OSD_ACCEPTS] = osd_accept_left_q;
+    event_increment[ERASED] = erasure_left_q[0];
+    event_increment[ERASED_ACCEPTS] = erasure_left_q[1];
+    event_increment[LIMIT_REJECTS] = erasure_left_q[2];
   end
 
   // values of the previous cycle
@@ -138,7 +168,11 @@ module imb_stats_sva
       previous_osd_cost_q <= '0;
       previous_osd_conf_bin_q <= '0;
       previous_osd_cost_bin_q <= '0;
+      previous_erased_hist_q <= '0;
+      previous_erased_bin_q <= '0;
     end else begin
+      previous_erased_hist_q <= live_erased_hist_q;
+      previous_erased_bin_q <= erased_bin_left_q;
       previous_osd_conf_q <= live_osd_conf_hist_q;
       previous_osd_cost_q <= live_osd_cost_hist_q;
       previous_osd_conf_bin_q <= osd_conf_left_q;
@@ -174,13 +208,18 @@ module imb_stats_sva
         && (stats_regfile_snapshot_o.osd_solved == previous_count_q[OSD_SOLVED])
         && (stats_regfile_snapshot_o.osd_accepts == previous_count_q[OSD_ACCEPTS])
         && (stats_regfile_snapshot_o.osd_conf_hist == previous_osd_conf_q)
-        && (stats_regfile_snapshot_o.osd_cost_hist == previous_osd_cost_q));
+        && (stats_regfile_snapshot_o.osd_cost_hist == previous_osd_cost_q)
+        && (stats_regfile_snapshot_o.erased_decisions == previous_count_q[ERASED])
+        && (stats_regfile_snapshot_o.erased_accepts == previous_count_q[ERASED_ACCEPTS])
+        && (stats_regfile_snapshot_o.limit_rejects == previous_count_q[LIMIT_REJECTS])
+        && (stats_regfile_snapshot_o.erased_hist == previous_erased_hist_q));
 
   // clear
   a_clear_zeroes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     previous_clear_q |-> (live_count_q == '0) && (live_hist_q == '0)
-                         && (live_osd_conf_hist_q == '0) && (live_osd_cost_hist_q == '0));
+                         && (live_osd_conf_hist_q == '0) && (live_osd_cost_hist_q == '0)
+                         && (live_erased_hist_q == '0));
 
   // counting
   for (genvar index = 0; index < COUNTERS; index++) begin : g_count
@@ -209,6 +248,14 @@ module imb_stats_sva
       !previous_clear_q
       |-> (live_osd_cost_hist_q[bin] == previous_osd_cost_q[bin]
           + 32'(previous_osd_cost_bin_q[bin] && (previous_osd_cost_q[bin] != '1))));
+  end
+
+  for (genvar bin = 0; bin < ERASED_HIST_BINS; bin++) begin : g_erased_hist
+    a_erased_hist_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !previous_clear_q
+      |-> (live_erased_hist_q[bin] == previous_erased_hist_q[bin]
+          + 32'(previous_erased_bin_q[bin] && (previous_erased_hist_q[bin] != '1))));
   end
 
   // counter invariants below saturation
@@ -245,6 +292,26 @@ module imb_stats_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !decisions_saturated |-> (osd_conf_sum <= SUM_W'(live_count_q[DECISIONS]))
                              && (osd_cost_sum == osd_conf_sum));
+
+  a_erased_accepts_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (live_count_q[ERASED_ACCEPTS] <= live_count_q[ERASED])
+    && (live_count_q[ERASED_ACCEPTS] <= live_count_q[ACCEPTS]));
+
+  a_erasure_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !decisions_saturated |-> (live_count_q[ERASED] <= live_count_q[DECISIONS])
+                             && (live_count_q[LIMIT_REJECTS] <= live_count_q[DECISIONS])
+                             && (erased_sum <= SUM_W'(live_count_q[DECISIONS])));
+
+  c_limit_reject_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) erasure_left_q[2]);
+
+  c_erased_accept_counted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) erasure_left_q[1]);
+
+  c_erased_last_bin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) erased_bin_left_q[ERASED_HIST_BINS-1]);
 
   c_osd_run_counted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) core_stats_osd_i.run);
