@@ -55,6 +55,9 @@ module imb_regfile
   localparam int unsigned HIST_INDEX_W = $clog2(HIST_BINS);
   localparam logic [APB_ADDR_W-1:0] STAT_LAST = REG_STAT_BASE + APB_ADDR_W'(4 * (STAT_COUNTERS - 1));
   localparam logic [APB_ADDR_W-1:0] HIST_LAST = REG_HIST_BASE + APB_ADDR_W'(4 * (HIST_BINS - 1));
+  localparam int unsigned ERASED_HIST_INDEX_W = $clog2(ERASED_HIST_BINS);
+  localparam logic [APB_ADDR_W-1:0] ERASED_HIST_LAST =
+      REG_ERASED_HIST_BASE + APB_ADDR_W'(4 * (ERASED_HIST_BINS - 1));
 
   typedef struct packed {
     logic core_busy;
@@ -198,6 +201,18 @@ module imb_regfile
     end else if (paddr_i == REG_STAT_OSD_ACCEPTS) begin
       local_read_only = 1'b1;
       local_rdata = stats_regfile_snapshot_i.osd_accepts;
+    end else if (paddr_i == REG_STAT_ERASED) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.erased_decisions;
+    end else if (paddr_i == REG_STAT_ERASED_ACCEPTS) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.erased_accepts;
+    end else if (paddr_i == REG_STAT_LIMIT_REJECTS) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.limit_rejects;
+    end else if ((paddr_i >= REG_ERASED_HIST_BASE) && (paddr_i <= ERASED_HIST_LAST)) begin
+      local_read_only = 1'b1;
+      local_rdata = stats_regfile_snapshot_i.erased_hist[paddr_i[2+:ERASED_HIST_INDEX_W]];
     end else if (addr_osd_hist && (paddr_i < REG_OSD_COST_HIST_BASE)) begin
       local_read_only = 1'b1;
       local_rdata = stats_regfile_snapshot_i.osd_conf_hist[hist_index];

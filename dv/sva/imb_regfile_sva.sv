@@ -40,6 +40,8 @@ module imb_regfile_sva
   logic [      3:0] osd_bin;
   logic [     31:0] osd_conf_word;
   logic [     31:0] osd_cost_word;
+  logic             addr_erased_hist;
+  logic             addr_erasure_gap;
   logic             addr_table;
   logic             addr_mapped;
   logic             addr_read_only;
@@ -60,6 +62,9 @@ module imb_regfile_sva
                          && (paddr_i < REG_OSD_COST_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS));
   assign addr_osd_gap = (paddr_i >= REG_OSD_COST_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS))
                         && (paddr_i < OSD_GAP_END);
+  assign addr_erased_hist = (paddr_i[1:0] == 2'b00) && (paddr_i >= REG_ERASED_HIST_BASE)
+                            && (paddr_i < REG_ERASED_HIST_BASE + APB_ADDR_W'(4 * ERASED_HIST_BINS));
+  assign addr_erasure_gap = (paddr_i > REG_STAT_LIMIT_REJECTS) && (paddr_i < REG_ERASED_HIST_BASE);
   assign osd_bin = paddr_i[5:2];
   assign osd_conf_word = stats_regfile_snapshot_i.osd_conf_hist[osd_bin];
   assign osd_cost_word = stats_regfile_snapshot_i.osd_cost_hist[osd_bin];
@@ -78,7 +83,8 @@ module imb_regfile_sva
     addr_read_only = 1'b0;
     case (paddr_i)
       REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_WINDOWS, REG_STAT_OVERRUNS,
-          REG_STAT_OSD_RUNS, REG_STAT_OSD_SOLVED, REG_STAT_OSD_ACCEPTS:
+          REG_STAT_OSD_RUNS, REG_STAT_OSD_SOLVED, REG_STAT_OSD_ACCEPTS, REG_STAT_ERASED,
+          REG_STAT_ERASED_ACCEPTS, REG_STAT_LIMIT_REJECTS:
       addr_read_only = 1'b1;
       REG_CTRL, REG_CMD, REG_IRQ_STATUS, REG_IRQ_ENABLE: addr_read_only = 1'b0;
       default: begin
@@ -88,7 +94,7 @@ module imb_regfile_sva
         end else if ((paddr_i[1:0] == 2'b00) && (paddr_i >= REG_HIST_BASE)
                      && (paddr_i < REG_HIST_BASE + APB_ADDR_W'(4 * HIST_BINS))) begin
           addr_read_only = 1'b1;
-        end else if (addr_osd_conf || addr_osd_cost) begin
+        end else if (addr_osd_conf || addr_osd_cost || addr_erased_hist) begin
           addr_read_only = 1'b1;
         end else begin
           addr_mapped = 1'b0;
@@ -197,6 +203,39 @@ module imb_regfile_sva
       stats_regfile_snapshot_i.osd_accepts
   )) && !pslverr_o)
   else $error("osd accept counter read differs from its snapshot");
+
+  // erasure statistics snapshots
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_ERASED)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.erased_decisions
+  )) && !pslverr_o)
+  else $error("erased counter read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_ERASED_ACCEPTS)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.erased_accepts
+  )) && !pslverr_o)
+  else $error("erased accept counter read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_LIMIT_REJECTS)
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.limit_rejects
+  )) && !pslverr_o)
+  else $error("limit-reject counter read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && addr_erased_hist
+    |-> (prdata_o == $past(
+      stats_regfile_snapshot_i.erased_hist[osd_bin]
+  )) && !pslverr_o)
+  else $error("erased-count histogram read differs from its snapshot");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && addr_erasure_gap |-> pslverr_o && (prdata_o == '0))
+  else $error("access between the erasure counters and their histogram without an error");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     complete && !pwrite_i && addr_osd_conf
@@ -330,5 +369,10 @@ module imb_regfile_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni) complete && !pwrite_i && addr_osd_cost);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) complete && pwrite_i && addr_osd_conf);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) complete && !pwrite_i && addr_erased_hist);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    complete && !pwrite_i && (paddr_i == REG_STAT_LIMIT_REJECTS));
 
 endmodule
