@@ -53,6 +53,8 @@ module imb_decision
   logic       [   OUTCOME_W-1:0]                token_corrected;
   logic                                         token_checks_pass;
   logic       [    ERASED_W-1:0]                token_erasure_limit;
+  logic       [ERASED_BIN_SHIFT_W-1:0]          token_erasure_bin_shift;
+  logic       [    ERASED_W-1:0]                token_erased_scaled;
   logic                                         token_over_limit;
   logic                                         token_limit_reject;
   logic       [ERASED_BIN_W-1:0]                token_erased_bin;
@@ -81,6 +83,7 @@ module imb_decision
   assign token_osd_threshold = store_cfg_i[core_decision_token_i.bank].osd.threshold;
   assign token_osd_cost_limit = store_cfg_i[core_decision_token_i.bank].osd.cost_limit;
   assign token_erasure_limit = store_cfg_i[core_decision_token_i.bank].erasure.limit;
+  assign token_erasure_bin_shift = store_cfg_i[core_decision_token_i.bank].erasure.bin_shift;
   assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
   assign token_correction = token_decoded ? core_decision_token_i.correction : '0;
 
@@ -99,9 +102,10 @@ module imb_decision
   // erasure limit and histogram bin
   assign token_over_limit = (core_decision_token_i.erased > token_erasure_limit);
   assign token_limit_reject = token_decoded && token_over_limit;
-  assign token_erased_bin = (core_decision_token_i.erased >= ERASED_W'(ERASED_HIST_BINS - 1))
+  assign token_erased_scaled = core_decision_token_i.erased >> token_erasure_bin_shift;
+  assign token_erased_bin = (token_erased_scaled >= ERASED_W'(ERASED_HIST_BINS - 1))
                             ? ERASED_BIN_W'(ERASED_HIST_BINS - 1)
-                            : core_decision_token_i.erased[ERASED_BIN_W-1:0];
+                            : token_erased_scaled[ERASED_BIN_W-1:0];
 
   always_comb begin
     fifo_push_entry = '0;

@@ -43,6 +43,7 @@ module imb_decision_sva
   logic token_checks_pass;
   logic token_osd_accept;
   logic token_decoded;
+  logic [ERASED_BIN_SHIFT_W-1:0] token_bin_shift;
   logic token_waiting;
   logic axis_take;
   logic axis_waiting;
@@ -80,6 +81,7 @@ module imb_decision_sva
                             && (core_decision_token_i.confidence >= token_osd_cfg.threshold)
                             && (core_decision_token_i.osd_cost <= token_osd_cfg.cost_limit);
   assign token_decoded = (core_decision_token_i.status == STATUS_DECODED);
+  assign token_bin_shift = store_cfg_i[core_decision_token_i.bank].erasure.bin_shift;
   assign token_over_limit =
       (core_decision_token_i.erased > store_cfg_i[core_decision_token_i.bank].erasure.limit);
   assign token_accept_without_limit = token_decoded && token_checks_pass
@@ -256,8 +258,8 @@ module imb_decision_sva
   a_erased_bin_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_take && push_erased_eligible
-    |-> (int'(push_erased_bin) == ((int'(core_decision_token_i.erased) > ERASED_HIST_BINS - 1)
-                                   ? ERASED_HIST_BINS - 1 : int'(core_decision_token_i.erased))));
+    |-> (int'(push_erased_bin) == ((int'(core_decision_token_i.erased >> token_bin_shift) > ERASED_HIST_BINS - 1)
+                                   ? ERASED_HIST_BINS - 1 : int'(core_decision_token_i.erased >> token_bin_shift))));
 
   // the limit leaves every field but accept as it was
   a_limit_keeps_fields :
