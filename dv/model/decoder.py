@@ -12,6 +12,7 @@ MAG_MAX = 31
 QMAG_MAX = 127
 CONF_FULL = 127
 FLOAT_MISSING = 1.0e6
+ERASED_MAX = (1 << 16) - 1
 
 
 @dataclass
@@ -145,18 +146,63 @@ class Result:
     confidence: np.ndarray
     correction: np.ndarray
     posterior: np.ndarray
+    erased: np.ndarray = None
 
 
-def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_DEPTH, fixed=True):
+# erasure-aware priors
+
+
+def erased_columns(flag_words, sources, nb, z):
+    """Erased columns (frames, nb, z) from the flag words (frames, words, z) of a window
+    and one source per block-column, (enable, word index) or None."""
+    flag_words = np.asarray(flag_words, dtype=bool)
+    frames = flag_words.shape[0]
+    erased = np.zeros((frames, nb, z), dtype=bool)
+    for col in range(nb):
+        source = sources[col] if col < len(sources) else None
+        if source is None or not source[0]:
+            continue
+        word = int(source[1])
+        assert word < flag_words.shape[1], "erasure source names a flag word the window does not hold"
+        erased[:, col] = flag_words[:, word, :z]
+    return erased
+
+
+def merge_priors(priors, erased, erasure_prior):
+    """Priors with every erased column replaced by the erasure prior."""
+    erased = np.asarray(erased, dtype=bool)
+    priors = np.broadcast_to(np.asarray(priors), erased.shape)
+    return np.where(erased, erasure_prior, priors)
+
+
+def erased_count(erased, columns=None):
+    """Erased columns per frame, over the block-columns set in columns (all when None)."""
+    erased = np.asarray(erased, dtype=bool)
+    if columns is not None:
+        erased = erased & np.asarray(columns, dtype=bool)[None, :, None]
+    return erased.reshape(len(erased), -1).sum(axis=1).astype(np.int64)
+
+
+def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_DEPTH, fixed=True, erased=None,
+           erasure_prior=0):
     """Decode frames sharing one configuration.
 
     priors: (nb, z) or (frames, nb, z), syndromes: (frames, mb, z) bits,
-    supports: (logicals, nb, z) bits. Posteriors are held column-major as
-    (nb * z, frames) so that per-slot work runs on contiguous rows."""
+    supports: (logicals, nb, z) bits. erased: (nb, z) or (frames, nb, z) bits of
+    erased columns, whose prior becomes erasure_prior (a float LLR in the float
+    twin); a frame with an erased column is never decided at iteration zero.
+    Posteriors are held column-major as (nb * z, frames) so that per-slot work
+    runs on contiguous rows."""
     arith = Arithmetic(fixed, norm)
     syndromes = np.asarray(syndromes, dtype=np.uint8)
     frames, mb = syndromes.shape[0], syndromes.shape[1]
-    priors = np.broadcast_to(np.asarray(priors), (frames, nb, z)).reshape(frames, nb * z)
+    if erased is None:
+        erased = np.zeros((frames, nb, z), dtype=bool)
+    erased = np.broadcast_to(np.asarray(erased, dtype=bool), (frames, nb, z))
+    priors = np.broadcast_to(np.asarray(priors), (frames, nb, z))
+    if erased.any():
+        priors = merge_priors(priors, erased, erasure_prior)
+    priors = priors.reshape(frames, nb * z)
     if fixed:
         p = np.ascontiguousarray(np.clip(priors.astype(np.int16), -POST_MAX, POST_MAX).T)
     else:
@@ -171,6 +217,7 @@ def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_
 
     # iteration zero
     zero = ~syndromes.reshape(frames, -1).any(axis=1) & (p >= 0).all(axis=0)
+    zero &= ~erased.reshape(frames, -1).any(axis=1)
     converged[zero] = True
 
     # finished frames leave the working set, so later cycles cost only what is still running
@@ -231,7 +278,7 @@ def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_
     confidence, correction = confidence_pass(arith, final, supports)
     confidence[zero] = arith.full_scale()
     correction[zero] = 0
-    return Result(converged, iterations, confidence, correction, final)
+    return Result(converged, iterations, confidence, correction, final, erased_count(erased))
 
 
 def check_fails(p_read, syndrome):
@@ -416,16 +463,21 @@ class AttemptResult:
     osd: np.ndarray = None
     osd_cost: np.ndarray = None
     window_osd: list = None
+    erased: np.ndarray = None
 
 
 def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr, commit_rounds, commit_mask,
-                   depth=PIPE_DEPTH, fixed=True, osd=None):
+                   depth=PIPE_DEPTH, fixed=True, osd=None, flags=None, flag_beats=0, sources=None, erasure_prior=0):
     """Sliding-window decoding of attempts sharing one configuration.
 
     detectors: (frames, rows, z) bits of whole attempts, rows = MB + k C BPR.
     Middle windows count only the block-columns of commit_mask in their
     confidence pass and hand the rest of their syndrome on as the carry.
-    osd = (K, L) runs the post-processor on every unconverged window."""
+    osd = (K, L) runs the post-processor on every unconverged window.
+    flags: (frames, rounds FB, z) flag words of the whole attempt, FB words a
+    round; window j reads the words of its own rounds through sources, one
+    (enable, word index) or None per block-column. erased counts the erased
+    columns of the attempt, saturated."""
     mb = len(code_rows)
     step = commit_rounds * bpr
     detectors = np.asarray(detectors, dtype=np.uint8)
@@ -434,6 +486,11 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
     columns = np.array([(commit_mask >> col) & 1 for col in range(nb)], dtype=bool)
     supports = np.asarray(supports)
     committed = supports * columns[None, :, None].astype(supports.dtype)
+    use_flags = flags is not None and flag_beats > 0
+    if use_flags:
+        flags = np.asarray(flags, dtype=bool)
+        window_rounds = mb // bpr
+        assert flags.shape[1] == (window_rounds + (total - mb) // bpr) * flag_beats, "flag words do not match the rounds"
 
     arith = Arithmetic(fixed, norm)
     converged = np.ones(frames, dtype=bool)
@@ -443,13 +500,22 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
     iterations = np.zeros(frames, dtype=np.int32)
     confidence = np.full(frames, arith.full_scale(), dtype=np.int64 if fixed else np.float64)
     correction = np.zeros(frames, dtype=np.int64)
+    erased_total = np.zeros(frames, dtype=np.int64)
     windows, window_osd = [], []
     syndrome = detectors[:, :mb]
     count = (total - mb) // step + 1
     for j in range(count):
         final = j == count - 1
         window_supports = supports if final else committed
-        result = decode(code_rows, nb, z, priors, syndrome, window_supports, norm, cap, depth, fixed)
+        erased = None
+        if use_flags:
+            first = j * commit_rounds * flag_beats
+            words = flags[:, first : first + window_rounds * flag_beats]
+            erased = erased_columns(words, sources, nb, z)
+            counted = erased_count(erased, None if final else columns)
+            erased_total = np.minimum(ERASED_MAX, erased_total + counted)
+        result = decode(code_rows, nb, z, priors, syndrome, window_supports, norm, cap, depth, fixed, erased,
+                        erasure_prior)
         windows.append(result)
         flips = None
         window_correction = result.correction
@@ -472,4 +538,5 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
             retained = carry(code_rows, z, syndrome, result.posterior, step, columns, flips)
             syndrome = np.concatenate([retained, detectors[:, start : start + step]], axis=1)
     osd_bit = settled & solved_any
-    return AttemptResult(converged, iterations, confidence, correction, windows, osd_bit, osd_cost, window_osd)
+    return AttemptResult(converged, iterations, confidence, correction, windows, osd_bit, osd_cost, window_osd,
+                         erased_total)
