@@ -8,7 +8,7 @@ import numpy as np
 
 import decoder
 
-ID_VALUE = 0x494D4203
+ID_VALUE = 0x494D4204
 OUTCOME_W = 16
 LOGICALS = 16
 HIST_BINS = 16
@@ -28,6 +28,10 @@ REG_STAT_OVERRUNS = 0x088
 REG_STAT_OSD_RUNS = 0x08C
 REG_STAT_OSD_SOLVED = 0x090
 REG_STAT_OSD_ACCEPTS = 0x094
+REG_STAT_ERASED = 0x098
+REG_STAT_ERASED_ACCEPTS = 0x09C
+REG_STAT_LIMIT_REJECTS = 0x0A0
+REG_ERASED_HIST_BASE = 0x0C0
 REG_OSD_CONF_HIST_BASE = 0x400
 REG_OSD_COST_HIST_BASE = 0x440
 REG_GEOMETRY = 0x100
@@ -38,7 +42,9 @@ REG_SLIDING = 0x114
 REG_COMMIT_MASK = 0x118
 REG_OSD = 0x11C
 REG_OSD_LIMITS = 0x120
+REG_ERASURE = 0x124
 REG_OUTCOME_MAP = 0x140
+REG_ERASURE_SOURCE_BASE = 0x180
 REG_SLOT_BASE = 0x200
 REG_LLR_BASE = 0x1000
 REG_SUPPORT_BASE = 0x2000
@@ -66,6 +72,7 @@ CERR_ITER_CAP = 6
 CERR_DECODE = 7
 CERR_SLIDING = 8
 CERR_OSD = 9
+CERR_ERASURE = 10
 
 STATUS_DECODED = 0
 STATUS_FRAME_ERROR = 1
@@ -78,6 +85,10 @@ OSD_COST_MAX = (1 << 13) - 1
 OSD_K_RESET = 32
 OSD_ORDER_RESET = 4
 OSD_LIMITS_RESET = 0x1FFF_0000
+ERASED_STAT_NAMES = ("erased", "erased_accepts", "limit_rejects")
+ERASED_MAX = decoder.ERASED_MAX
+ERASURE_RESET = ERASED_MAX << 16
+ERASURE_SOURCES = 32
 
 
 @dataclass(frozen=True)
@@ -111,6 +122,18 @@ class Build:
     def shift_mask(self):
         return (1 << (self.z_max - 1).bit_length()) - 1
 
+    @property
+    def fw_max(self):
+        return self.nb_max
+
+    @property
+    def flag_beats_mask(self):
+        return (1 << self.fw_max.bit_length()) - 1
+
+    @property
+    def flag_word_mask(self):
+        return (1 << (self.fw_max - 1).bit_length()) - 1
+
 
 FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12, k_max=32)
 LAYOUT = Build(z_max=16, mb_max=8, nb_max=24, slots=12, k_max=16)
@@ -140,6 +163,10 @@ class Bank:
     osd_order: int = OSD_ORDER_RESET
     osd_threshold: int = 0
     osd_cost_limit: int = OSD_COST_MAX
+    flag_beats: int = 0
+    erasure_prior: int = 0
+    erasure_limit: int = ERASED_MAX
+    sources: np.ndarray = None
     outcome_map: list = field(default_factory=lambda: [1 << i for i in range(OUTCOME_W)])
     slots: np.ndarray = None
     llr: np.ndarray = None
@@ -151,6 +178,8 @@ class Bank:
             self.osd_k = self.build.osd_k_reset
         if self.slots is None:
             self.slots = np.zeros((rows, width, 3), dtype=np.int64)
+        if self.sources is None:
+            self.sources = np.zeros((self.build.nb_max, 2), dtype=np.int64)
         if self.llr is None:
             self.llr = np.zeros((self.build.nb_max, self.build.z_max), dtype=np.int64)
         if self.support is None:
@@ -175,6 +204,13 @@ class Bank:
 
     def osd_settings(self):
         return (self.osd_k, self.osd_order) if self.osd_enable else None
+
+    def erasure_sources(self):
+        """(enable, flag word) of every block-column below NB."""
+        return [(int(enable), int(word)) for enable, word in self.sources[: self.nb]]
+
+    def flag_words(self):
+        return self.rounds * self.flag_beats
 
     def commit_columns(self):
         return np.array([(self.commit_mask >> col) & 1 for col in range(self.nb)], dtype=bool)
@@ -210,7 +246,15 @@ class Bank:
             error |= 1 << CERR_SLIDING
         if self.osd_enable and not (1 <= self.osd_k <= b.k_max and self.osd_order <= OSD_ORDER_MAX):
             error |= 1 << CERR_OSD
+        if self.flag_beats and not self.erasure_legal():
+            error |= 1 << CERR_ERASURE
         return error
+
+    def erasure_legal(self):
+        words = self.flag_words()
+        if words > self.build.fw_max:
+            return False
+        return all(word < words for enable, word in self.erasure_sources() if enable)
 
     def sliding_legal(self):
         if not (self.rounds >= 2 and 1 <= self.commit_rounds < self.rounds):
@@ -243,12 +287,19 @@ class Job:
     settled: bool = True
     solved: bool = False
     osd_cost: int = 0
+    position: int = 0
+    word: int = 0
+    flags: np.ndarray = None
+    erased: int = 0
 
     def __post_init__(self):
         if self.syndrome is None:
             self.syndrome = np.zeros((self.bank.mb, self.bank.z), dtype=np.uint8)
+        if self.flags is None:
+            self.flags = np.zeros((self.bank.build.fw_max, self.bank.z), dtype=np.uint8)
 
-    def fold(self, converged, iterations, confidence, correction, solved=False, cost=0):
+    def fold(self, converged, iterations, confidence, correction, solved=False, cost=0, erased=0):
+        self.erased = min(ERASED_MAX, self.erased + erased)
         self.converged = self.converged and converged
         self.settled = self.settled and (converged or solved)
         self.solved = self.solved or solved
@@ -263,7 +314,7 @@ class Job:
         return self.settled and self.solved
 
 
-def decision_word(tag, accept, converged, status, iterations, confidence, correction, corrected, osd=0):
+def decision_word(tag, accept, converged, status, iterations, confidence, correction, corrected, osd=0, erased=0):
     word = tag & 0xFF
     word |= (accept & 1) << 8
     word |= (converged & 1) << 9
@@ -273,6 +324,7 @@ def decision_word(tag, accept, converged, status, iterations, confidence, correc
     word |= (correction & 0xFFFF) << 25
     word |= (corrected & 0xFFFF) << 41
     word |= (osd & 1) << 57
+    word |= (erased & 1) << 58
     return word
 
 
@@ -309,23 +361,36 @@ class Window:
     solved: bool = False
     cost: int = 0
     carry: np.ndarray = None
+    erased: int = 0
 
     def fields(self):
-        return self.converged, self.iterations, self.confidence, self.correction, self.solved, self.cost
+        return self.converged, self.iterations, self.confidence, self.correction, self.solved, self.cost, self.erased
 
 
-def decode_window(bank, syndrome, final, depth=decoder.PIPE_DEPTH):
+def window_erasures(bank, flags):
+    """Erased columns (1, nb, z) of a window from its flag words, None with the feature off."""
+    if not bank.flag_beats or flags is None:
+        return None
+    words = np.asarray(flags)[None, : bank.flag_words(), : bank.z]
+    return decoder.erased_columns(words, bank.erasure_sources(), bank.nb, bank.z)
+
+
+def decode_window(bank, syndrome, final, depth=decoder.PIPE_DEPTH, flags=None):
     """One window of an attempt; a middle window's confidence pass sees the committed
-    block-columns only, and its carry is set when it is not final."""
+    block-columns only, and its carry is set when it is not final. flags holds the
+    window's flag words (words, z)."""
     supports = bank.supports()
     columns = bank.commit_columns()
     if not final:
         supports = supports * columns[None, :, None].astype(supports.dtype)
     rows = bank.code_rows()
+    erased = window_erasures(bank, flags)
     result = decoder.decode(rows, bank.nb, bank.z, bank.priors(), syndrome[None], supports, bank.norm, bank.iter_cap,
-                            depth=depth)
+                            depth=depth, erased=erased, erasure_prior=bank.erasure_prior)
     window = Window(bool(result.converged[0]), int(result.iterations[0]), int(result.confidence[0]),
                     int(result.correction[0]))
+    if erased is not None:
+        window.erased = int(decoder.erased_count(erased, None if final else columns)[0])
 
     flips = None
     if bank.osd_enable:
@@ -342,9 +407,10 @@ def decode_window(bank, syndrome, final, depth=decoder.PIPE_DEPTH):
     return window
 
 
-def decision(bank, tag, outcome, converged, iterations, confidence, correction, osd=False, cost=0):
+def decision(bank, tag, outcome, converged, iterations, confidence, correction, osd=False, cost=0, erased=0):
     """Decision word of a decoded attempt, and whether it counts in the histogram and in
-    the OSD histograms."""
+    the OSD histograms. A count of erased columns above the limit rejects it and keeps it
+    out of both."""
     corrected = 0
     for i in range(OUTCOME_W):
         bit = ((outcome >> i) & 1) ^ parity16(bank.outcome_map[i] & correction)
@@ -355,9 +421,16 @@ def decision(bank, tag, outcome, converged, iterations, confidence, correction, 
     else:
         accept = (osd and bank.osd_accept and clean and confidence >= bank.osd_threshold
                   and cost <= bank.osd_cost_limit)
+    limited = erased > bank.erasure_limit
+    accept = accept and not limited
     word = decision_word(tag, int(accept), int(converged), STATUS_DECODED, iterations, confidence, correction,
-                         corrected, int(osd))
-    return word, converged and clean, osd and clean
+                         corrected, int(osd), int(erased >= 1))
+    return word, converged and clean and not limited, osd and clean and not limited
+
+
+def masked_clean(bank, word):
+    return ((word >> 41) & bank.check_mask) == 0
+
 
 
 IDLE, OPEN, DISCARD = "IDLE", "OPEN", "DISCARD"
@@ -392,6 +465,10 @@ class Block:
         self.snap_osd_conf = [0] * HIST_BINS
         self.live_osd_cost = [0] * HIST_BINS
         self.snap_osd_cost = [0] * HIST_BINS
+        self.live_erased = dict.fromkeys(ERASED_STAT_NAMES, 0)
+        self.snap_erased = dict.fromkeys(ERASED_STAT_NAMES, 0)
+        self.live_erased_hist = [0] * HIST_BINS
+        self.snap_erased_hist = [0] * HIST_BINS
         self.state = IDLE
         self.job = None
         self.last_tag = None
@@ -434,8 +511,16 @@ class Block:
         elif addr == REG_OSD_LIMITS:
             bank.osd_threshold = data & 0x7F
             bank.osd_cost_limit = (data >> 16) & OSD_COST_MAX
+        elif addr == REG_ERASURE:
+            bank.flag_beats = data & b.flag_beats_mask
+            bank.erasure_prior = (data >> 8) & 0x7F
+            bank.erasure_limit = (data >> 16) & ERASED_MAX
         elif REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
             bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4] = data & 0xFFFF
+        elif REG_ERASURE_SOURCE_BASE <= addr < REG_ERASURE_SOURCE_BASE + 4 * ERASURE_SOURCES:
+            col = (addr - REG_ERASURE_SOURCE_BASE) // 4
+            if col < b.nb_max:
+                bank.sources[col] = (data & 1, (data >> 8) & b.flag_word_mask)
         elif REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
             row, slot = divmod((addr - REG_SLOT_BASE) // 4, 16)
             if slot < b.slots:
@@ -471,8 +556,16 @@ class Block:
             return bank.osd_enable | bank.osd_accept << 1 | bank.osd_k << 8 | bank.osd_order << 16
         if addr == REG_OSD_LIMITS:
             return bank.osd_threshold | bank.osd_cost_limit << 16
+        if addr == REG_ERASURE:
+            return bank.flag_beats | bank.erasure_prior << 8 | bank.erasure_limit << 16
         if REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
             return bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4]
+        if REG_ERASURE_SOURCE_BASE <= addr < REG_ERASURE_SOURCE_BASE + 4 * ERASURE_SOURCES:
+            col = (addr - REG_ERASURE_SOURCE_BASE) // 4
+            if col >= b.nb_max:
+                return 0
+            enable, word = (int(v) for v in bank.sources[col])
+            return enable | word << 8
         if REG_SLOT_BASE <= addr < REG_SLOT_BASE + 64 * b.mb_max:
             row, slot = divmod((addr - REG_SLOT_BASE) // 4, 16)
             if slot >= b.slots:
@@ -513,6 +606,8 @@ class Block:
                 self.snap_osd = dict(self.live_osd)
                 self.snap_osd_conf = list(self.live_osd_conf)
                 self.snap_osd_cost = list(self.live_osd_cost)
+                self.snap_erased = dict(self.live_erased)
+                self.snap_erased_hist = list(self.live_erased_hist)
             if data & CMD_CLEAR:
                 self.live = dict.fromkeys(STAT_NAMES, 0)
                 self.live_hist = [0] * HIST_BINS
@@ -521,6 +616,8 @@ class Block:
                 self.live_osd = dict.fromkeys(OSD_STAT_NAMES, 0)
                 self.live_osd_conf = [0] * HIST_BINS
                 self.live_osd_cost = [0] * HIST_BINS
+                self.live_erased = dict.fromkeys(ERASED_STAT_NAMES, 0)
+                self.live_erased_hist = [0] * HIST_BINS
             if data & CMD_FLUSH:
                 self.flush()
             if data & CMD_COMMIT:
@@ -569,6 +666,10 @@ class Block:
             return self.snap_overruns, 0
         if REG_STAT_OSD_RUNS <= addr < REG_STAT_OSD_RUNS + 4 * len(OSD_STAT_NAMES):
             return self.snap_osd[OSD_STAT_NAMES[(addr - REG_STAT_OSD_RUNS) // 4]], 0
+        if REG_STAT_ERASED <= addr < REG_STAT_ERASED + 4 * len(ERASED_STAT_NAMES):
+            return self.snap_erased[ERASED_STAT_NAMES[(addr - REG_STAT_ERASED) // 4]], 0
+        if REG_ERASED_HIST_BASE <= addr < REG_ERASED_HIST_BASE + 4 * HIST_BINS:
+            return self.snap_erased_hist[(addr - REG_ERASED_HIST_BASE) // 4], 0
         if REG_OSD_CONF_HIST_BASE <= addr < REG_OSD_CONF_HIST_BASE + 4 * HIST_BINS:
             return self.snap_osd_conf[(addr - REG_OSD_CONF_HIST_BASE) // 4], 0
         if REG_OSD_COST_HIST_BASE <= addr < REG_OSD_COST_HIST_BASE + 4 * HIST_BINS:
@@ -646,19 +747,27 @@ class Block:
     def take(self, tdata, tag, index, outcome, tlast):
         job = self.job
         bank = job.bank
-        k = len(job.beats)
-        if index != round_index(k // bank.bpr) or tag != job.tag:
+        span = bank.bpr + bank.flag_beats
+        if index != round_index(job.position // span) or tag != job.tag:
             self.close(frame_error=True, outcome=0)
             self.state = IDLE if tlast else DISCARD
             return
 
-        # detectors run on across windows
         raw = tdata & ((1 << bank.z) - 1)
-        detector = raw ^ job.beats[k - bank.bpr] if k >= bank.bpr else raw
-        job.beats.append(raw)
-        job.syndrome[job.row] = lanes_of(detector, bank.z)
-        ends = job.row == bank.mb - 1
-        job.row += 1
+        flag = job.position % span >= bank.bpr
+        job.position += 1
+        if flag:
+            job.flags[job.word] = lanes_of(raw, bank.z)
+            job.word += 1
+            ends = job.word == bank.flag_words()
+        else:
+            # detectors run on across windows, flag beats are never XORed
+            k = len(job.beats)
+            detector = raw ^ job.beats[k - bank.bpr] if k >= bank.bpr else raw
+            job.beats.append(raw)
+            job.syndrome[job.row] = lanes_of(detector, bank.z)
+            job.row += 1
+            ends = not bank.flag_beats and job.row == bank.mb
 
         if tlast and not ends:
             self.close(frame_error=True, outcome=outcome)
@@ -675,13 +784,20 @@ class Block:
     def middle(self):
         job = self.job
         bank = job.bank
-        window = decode_window(bank, job.syndrome, final=False, depth=self.depth)
+        window = decode_window(bank, job.syndrome, final=False, depth=self.depth, flags=job.flags)
         job.fold(*window.fields())
         self.count_window(window)
         restart = bank.mb - bank.commit_rounds * bank.bpr
         job.syndrome = np.zeros_like(job.syndrome)
         job.syndrome[:restart] = window.carry
         job.row = restart
+
+        # retained rounds keep their flag words
+        kept = (bank.rounds - bank.commit_rounds) * bank.flag_beats
+        retained = job.flags[bank.commit_rounds * bank.flag_beats : bank.flag_words()].copy()
+        job.flags = np.zeros_like(job.flags)
+        job.flags[:kept] = retained
+        job.word = kept
         job.window += 1
 
     def count_window(self, window):
@@ -703,12 +819,13 @@ class Block:
             self.emit(word, False, 0)
         else:
             job.outcome = outcome
-            window = decode_window(job.bank, job.syndrome, final=True, depth=self.depth)
+            window = decode_window(job.bank, job.syndrome, final=True, depth=self.depth, flags=job.flags)
             job.fold(*window.fields())
             self.count_window(window)
             word, eligible, osd_eligible = decision(job.bank, job.tag, outcome, job.converged, job.iterations,
-                                                    job.confidence, job.correction, job.osd, job.osd_cost)
+                                                    job.confidence, job.correction, job.osd, job.osd_cost, job.erased)
             self.emit(word, eligible, job.confidence, osd_eligible, job.osd_cost)
+            self.count_erased(job, word)
         if self.busy:
             self.finish_commit()
             if not self.busy:
@@ -734,6 +851,17 @@ class Block:
         if status == STATUS_DECODED and osd_eligible:
             self.bump(self.live_osd_conf, confidence >> 3)
             self.bump(self.live_osd_cost, min(cost >> 4, HIST_BINS - 1))
+
+
+    def count_erased(self, job, word):
+        if (word >> 58) & 1:
+            self.bump(self.live_erased, "erased")
+            if (word >> 8) & 1:
+                self.bump(self.live_erased, "erased_accepts")
+        if job.erased > job.bank.erasure_limit:
+            self.bump(self.live_erased, "limit_rejects")
+        if masked_clean(job.bank, word):
+            self.bump(self.live_erased_hist, min(job.erased, HIST_BINS - 1))
 
 
 def raw_beats(detectors, bpr):

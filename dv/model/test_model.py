@@ -425,7 +425,7 @@ def test_commit_rules():
 
 def test_refused_reads_and_writes():
     block = small_block()
-    unmapped = (0x01C, 0x080, 0x098, 0x110, 0x124, 0x180, 0x480, m.REG_LLR_BASE + 64 * 6, m.REG_SUPPORT_BASE + 128 * 6)
+    unmapped = (0x01C, 0x080, 0x0A4, 0x0BC, 0x110, 0x480, m.REG_LLR_BASE + 64 * 6, m.REG_SUPPORT_BASE + 128 * 6)
     for addr in unmapped:
         assert block.apb_read(addr) == (0, 1)
         assert block.apb_write(addr, 0xFFFFFFFF) == 1

@@ -309,7 +309,7 @@ def test_disabled_keeps_earlier_decisions():
 
 def test_registers_and_rule_9():
     block = m.Block(m.FULL)
-    assert block.apb_read(m.REG_ID) == (0x494D4203, 0)
+    assert block.apb_read(m.REG_ID) == (0x494D4204, 0)
     assert block.apb_read(m.REG_OSD) == (0x0004_2000, 0)
     assert block.apb_read(m.REG_OSD_LIMITS) == (0x1FFF_0000, 0)
     block.apb_write(m.REG_OSD, 0xFFFFFFFF)
@@ -319,7 +319,7 @@ def test_registers_and_rule_9():
     for addr in (m.REG_STAT_OSD_RUNS, m.REG_STAT_OSD_ACCEPTS, m.REG_OSD_CONF_HIST_BASE, 0x47C):
         assert block.apb_read(addr) == (0, 0)
         assert block.apb_write(addr, 1) == 1
-    for addr in (0x098, 0x124, 0x480):
+    for addr in (0x0A4, 0x480):
         assert block.apb_read(addr) == (0, 1)
 
     bank = m.Bank(m.SMALL, mb=1, nb=2, z=2, rounds=1, bpr=1)

@@ -360,7 +360,7 @@ def test_sliding_registers():
     assert block.apb_read(m.REG_STAT_WINDOWS) == (0, 0) and block.apb_read(m.REG_STAT_OVERRUNS) == (0, 0)
     block.apb_write(m.REG_IRQ_ENABLE, 0xFF)
     assert block.apb_read(m.REG_IRQ_ENABLE) == (0x3F, 0)
-    for addr in (0x080, 0x098, 0x110, 0x124):
+    for addr in (0x080, 0x0A4, 0x110):
         assert block.apb_read(addr) == (0, 1)
 
 

@@ -606,11 +606,11 @@ def test_regs(rng):
 
     s.note("read-only and unmapped")
     read_only = [m.REG_ID, m.REG_STATUS, m.REG_COMMIT_ERROR, m.REG_STAT_BASE, m.REG_STAT_BASE + 20, m.REG_HIST_BASE, 0x07C]
-    for addr in read_only + [0x01C, 0x038, 0x03C, 0x080, 0x0FC, 0x110, 0x13C, 0x180, 0x1FC]:
+    for addr in read_only + [0x01C, 0x038, 0x03C, 0x080, 0x0A4, 0x0BC, 0x110, 0x13C]:
         assert s.write(addr, 0xFFFFFFFF) == 1
     s.read(m.REG_ID)
     s.read(m.REG_COMMIT_ERROR)
-    unmapped = [0x01C, 0x038, 0x03C, 0x080, 0x0FC, 0x110, 0x13C, 0x180, 0x1FC, 0x480, 0xFFC,
+    unmapped = [0x01C, 0x038, 0x03C, 0x080, 0x0A4, 0x0BC, 0x110, 0x13C, 0x480, 0xFFC,
                 m.REG_LLR_BASE + 64 * b.build.nb_max, 0x1FFC, m.REG_SUPPORT_BASE + 128 * b.build.nb_max, 0x3FFC]
     for addr in unmapped:
         s.read(addr)
@@ -1602,7 +1602,7 @@ def test_osd_regs(rng):
                  m.REG_OSD_CONF_HIST_BASE + 0x3C, m.REG_OSD_COST_HIST_BASE, m.REG_OSD_COST_HIST_BASE + 0x3C):
         assert s.write(addr, 0xFFFFFFFF) == 1
         s.read(addr)
-    for addr in (0x098, 0x0FC, 0x124, 0x13C, 0x480, 0x4FC, 0x800):
+    for addr in (0x0A4, 0x0BC, 0x13C, 0x480, 0x4FC, 0x800):
         assert s.write(addr, 0xFFFFFFFF) == 1
         s.read(addr)
     for addr in (0x08D, 0x11E, 0x121, 0x402, 0x443):
