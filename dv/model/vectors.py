@@ -179,11 +179,14 @@ class Session:
 
     # jobs
 
-    def job(self, code, detectors, outcome=0, tag=None, pace=0, commit_rounds=1):
+    def job(self, code, detectors, outcome=0, tag=None, pace=0, commit_rounds=1, flags=None):
         """A job, or in sliding mode an attempt of any number of rounds. With pace, every
-        window after the first ends that many cycles after the beat before it."""
+        window after the first ends that many cycles after the beat before it. flags holds
+        the flag words of every round, FB a round, as lane bits or as whole TDATA values."""
         tag = self.next_tag() if tag is None else tag
         raw = m.raw_beats(detectors, code.bpr)
+        if flags is not None:
+            return self.flagged_job(code, raw, flags, outcome, tag, pace, commit_rounds)
         step = commit_rounds * code.bpr
         for k in range(len(raw)):
             last = k == len(raw) - 1
@@ -192,6 +195,41 @@ class Session:
             self.beat(m.pack_lanes(raw[k]), tag, m.round_index(k // code.bpr), last, outcome if last else 0)
         return tag
 
+    def flagged_job(self, code, raw, flags, outcome, tag, pace, commit_rounds):
+        flag_beats = len(flags) * code.bpr // len(raw)
+        beats = interleave(raw, flags, code.bpr, flag_beats)
+        span = code.bpr + flag_beats
+        for k, (data, index) in enumerate(beats):
+            last = k == len(beats) - 1
+            window_end = (k + 1) % span == 0 and k // span >= code.rounds
+            if pace and window_end and (k // span - code.rounds + 1) % commit_rounds == 0:
+                self.gap(pace)
+            value = data if np.isscalar(data) else m.pack_lanes(data)
+            self.beat(int(value), tag, index, last, outcome if last else 0)
+        return tag
+
+    def program_erasure(self, flag_beats, prior=0, limit=m.ERASED_MAX, sources=()):
+        """sources lists (enable, word) from block-column 0 up; the rest are left as they are."""
+        word = flag_beats | prior << 8 | limit << 16
+        if self.block.read_config(m.REG_ERASURE) != word:
+            self.write(m.REG_ERASURE, word)
+        for col, (enable, index) in enumerate(sources):
+            addr = m.REG_ERASURE_SOURCE_BASE + 4 * col
+            value = enable | index << 8
+            if self.block.read_config(addr) != value:
+                self.write(addr, value)
+
+    def read_erasure_statistics(self):
+        for index in range(len(m.ERASED_STAT_NAMES)):
+            self.read(m.REG_STAT_ERASED + 4 * index)
+        for index in range(m.HIST_BINS):
+            self.read(m.REG_ERASED_HIST_BASE + 4 * index)
+
+    def snapshot_erasure(self):
+        """Every counter and histogram, the OSD and erasure ones included."""
+        self.snapshot_osd()
+        self.read_erasure_statistics()
+
     def next_tag(self):
         tag = self.tag
         self.tag = (self.tag + 1) & 0xFF
@@ -199,6 +237,29 @@ class Session:
 
     def text(self):
         return "\n".join(self.lines) + "\n"
+
+
+def interleave(raw, flags, bpr, flag_beats):
+    """(data, round index) of every beat: each round's BPR detector beats, then its flag beats."""
+    beats = []
+    for t in range(len(raw) // bpr):
+        index = m.round_index(t)
+        beats += [(raw[t * bpr + p], index) for p in range(bpr)]
+        beats += [(flags[t * flag_beats + f], index) for f in range(flag_beats)]
+    return beats
+
+
+def erasure_sources(code, flag_beats):
+    """Source of every block-column: the columns of round t, in order, take words t FB to t FB + FB - 1
+    in turn, so at FB = columns per round each column has a word of its own."""
+    rounds = code.column_rounds if code.column_rounds is not None else np.zeros(code.nb, dtype=int)
+    sources, seen = [], {}
+    for col in range(code.nb):
+        t = int(rounds[col])
+        position = seen.get(t, 0)
+        seen[t] = position + 1
+        sources.append((1, t * flag_beats + position % flag_beats))
+    return sources
 
 
 def prior_table(code, p_data, p_meas, prior_max=14, jitter=0, rng=None):
