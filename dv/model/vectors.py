@@ -117,7 +117,7 @@ class Session:
     # configuration
 
     def program(self, code, priors, norm=12, cap=32, logicals=None, threshold=16, mask=0,
-                deadline=BIG_DEADLINE, outcome_map=None, commit=True, sliding=(0, 0, 0), osd=None):
+                deadline=BIG_DEADLINE, outcome_map=None, commit=True, sliding=(0, 0, 0), osd=None, erasure=None):
         logicals = len(code.logicals) if logicals is None else logicals
         geometry = code.mb | code.nb << 4 | code.z << 9 | code.rounds << 16 | code.bpr << 20
         self.write(m.REG_GEOMETRY, geometry)
@@ -142,6 +142,8 @@ class Session:
                 for half in range((code.z + 31) // 32):
                     bits = code.logicals[logical, col, 32 * half : min(32 * half + 32, code.z)]
                     self.write(m.REG_SUPPORT_BASE + col * 128 + logical * 8 + 4 * half, m.pack_lanes(bits))
+        if erasure is not None:
+            self.program_erasure(**erasure)
         if commit:
             self.commit()
 
@@ -251,7 +253,9 @@ def interleave(raw, flags, bpr, flag_beats):
 
 def erasure_sources(code, flag_beats):
     """Source of every block-column: the columns of round t, in order, take words t FB to t FB + FB - 1
-    in turn, so at FB = columns per round each column has a word of its own."""
+    in turn, so at FB = columns per round each column has a word of its own. None at FB 0."""
+    if not flag_beats:
+        return []
     rounds = code.column_rounds if code.column_rounds is not None else np.zeros(code.nb, dtype=int)
     sources, seen = [], {}
     for col in range(code.nb):
@@ -1945,6 +1949,378 @@ def test_osd_k_reset(rng):
     return s
 
 
+# erasure-aware priors
+
+
+def erasure_settings(code, flag_beats, prior=0, limit=m.ERASED_MAX):
+    return {"flag_beats": flag_beats, "prior": prior, "limit": limit, "sources": erasure_sources(code, flag_beats)}
+
+
+def erasure_draws(code, flag_beats, frames, p, q, rng):
+    """Detectors, logical flips and flag words of random frames of code (a whole attempt in sliding mode).
+    Every flag bit is set with probability q, and an erased column is in error with probability one half.
+    The sources of a stack of rounds name the same words, round by round, as those of its window."""
+    rounds = code.mb // code.bpr
+    flags = (rng.random((frames, rounds * flag_beats, code.z)) < q).astype(np.uint8)
+    erased = m.decoder.erased_columns(flags, erasure_sources(code, flag_beats), code.nb, code.z)
+    errors = codes.sample_errors(code, p, p / 2, frames, rng).reshape(frames, code.nb, code.z)
+    errors |= (erased & (rng.random(erased.shape) < 0.5)).astype(np.uint8)
+    errors = errors.reshape(frames, -1)
+    detectors = code.syndrome(errors).reshape(frames, code.mb, code.z).astype(np.uint8)
+    flips = (code.logical_flips(errors) @ (1 << np.arange(len(code.logicals)))).astype(np.int64)
+    return detectors, flips, flags
+
+
+def erased_zero_job(s, code, flag_beats, word, lane):
+    """A zero syndrome with one flag bit set: decided after iteration 1."""
+    flags = np.zeros((code.rounds * flag_beats, code.z), dtype=np.uint8)
+    flags[word, lane] = 1
+    s.job(code, np.zeros((code.mb, code.z), dtype=np.uint8), flags=flags)
+
+
+def flag_values(flags, z, rng):
+    """Flag beats as TDATA values with random bits at and above Z, which are ignored."""
+    high = int(rng.integers(1 << 62)) << 2
+    return [(m.pack_lanes(row) | (high << z)) & ((1 << 64) - 1) for row in flags]
+
+
+def space_time_bpr8():
+    code = codes.random_space_time("st8", 1, 8, 32, 16, seed=53)
+    code.check_limits()
+    return code
+
+
+def test_erasure_codes(rng):
+    s = start("erasure_codes")
+    first = True
+    plans = [(codes.gross_code(), 1, 0, 0.05), (codes.gross_code(), 18, 2, 0.03), (codes.bb90_window(2), 9, 0, 0.03)]
+    for code, flag_beats, prior, q in plans:
+        priors = prior_table(code, 0.01, 0.01)
+        s.note(f"{code.name}: FB {flag_beats}, erasure prior {prior}")
+        s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, flag_beats, prior))
+        if first:
+            s.enable()
+            first = False
+        detectors, flips, flags = erasure_draws(code, flag_beats, 8, 0.01, q, rng)
+        for f in range(len(detectors)):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+        s.note("erased zero-syndrome job, and flag bits at and above Z")
+        erased_zero_job(s, code, flag_beats, code.rounds * flag_beats - 1, code.z - 1)
+        s.job(code, detectors[0], int(flips[0]), flags=flag_values(flags[0], code.z, rng))
+
+    s.note("erased columns in a logical support, prior 0 against the table's")
+    code = codes.gross_code()
+    support = np.flatnonzero(code.logicals[0].reshape(-1))
+    s.program(code, prior_table(code, 0.01, 0.01), threshold=6, mask=0x00FF, erasure=erasure_settings(code, 18))
+    for column in support[:4]:
+        col, lane = divmod(int(column), code.z)
+        flags = np.zeros((18, code.z), dtype=np.uint8)
+        flags[erasure_sources(code, 18)[col][1], lane] = 1
+        errors = np.zeros(code.n, dtype=np.uint8)
+        errors[column] = 1
+        detectors = code.syndrome(errors).reshape(code.mb, code.z).astype(np.uint8)
+        flip = int(code.logical_flips(errors)[0] @ (1 << np.arange(len(code.logicals))))
+        s.job(code, detectors, flip, flags=flags)
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_geometry(rng):
+    s = start("erasure_geometry")
+    first = True
+    plans = [(space_time_bpr1(), 3), (space_time_bpr1(), 1), (space_time_bpr8(), 24), (space_time_bpr8(), 1),
+             (codes.hgp_code(), 1)]
+    for code, flag_beats in plans:
+        priors = prior_table(code, 0.01, 0.005)
+        s.note(f"{code.name}: BPR {code.bpr}, FB {flag_beats}, {code.rounds * flag_beats} flag words")
+        s.program(code, priors, norm=14, threshold=4, mask=0x000F, erasure=erasure_settings(code, flag_beats, 1))
+        if first:
+            s.enable()
+            first = False
+        detectors, flips, flags = erasure_draws(code, flag_beats, 4, 0.006, 0.004, rng)
+        for f in range(len(detectors)):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+        erased_zero_job(s, code, flag_beats, 0, 0)
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_limit(rng):
+    """Design review row E1: the counters and the histogram after a snapshot, with some decisions rejected by
+    the limit, OSD on so that solved frames meet the limit too."""
+    s = start("erasure_limit")
+    code = codes.gross_code()
+    flag_beats = 18
+    priors = prior_table(code, 0.02, 0.02)
+    detectors, flips, flags = erasure_draws(code, flag_beats, 200, 0.02, 0.02, rng)
+    erased = m.decoder.erased_columns(flags, erasure_sources(code, flag_beats), code.nb, code.z)
+    counts = m.decoder.erased_count(erased)
+    result = m.decoder.decode(code.rows, code.nb, code.z, priors, detectors, code.logicals, 12, 4, erased=erased)
+    batch = m.decoder.post_process(code.rows, code.nb, code.z, result, detectors, code.logicals, 32, 4)
+    limit = int(np.median(counts))
+    solved = [f for f in np.flatnonzero(batch.solved) if counts[f] > 0][:6]
+    converged = [f for f in np.flatnonzero(result.converged) if counts[f] > 0][:10]
+    zero_count = [f for f in np.flatnonzero(result.converged) if counts[f] == 0][:2]
+    assert any(counts[f] > limit for f in solved) and any(counts[f] <= limit for f in solved)
+    assert any(counts[f] > limit for f in converged) and any(counts[f] <= limit for f in converged)
+
+    s.note(f"cap 4, OSD K 32 L 4, limit {limit}")
+    s.program(code, priors, cap=4, threshold=2, mask=0x0FFF, osd=osd_settings(threshold=1),
+              erasure=erasure_settings(code, flag_beats, 0, limit))
+    s.enable()
+    s.write(m.REG_CMD, m.CMD_CLEAR)
+    for f in converged + solved + zero_count:
+        outcome = int(batch.correction[f]) if batch.solved[f] else int(flips[f])
+        s.job(code, detectors[f], outcome & 0xFFFF, flags=flags[f])
+    s.note("a masked outcome bit set: in no histogram, but counted when erased")
+    s.job(code, detectors[converged[0]], int(flips[converged[0]]) ^ 1, flags=flags[converged[0]])
+    s.drain()
+    s.snapshot_erasure()
+
+    f = converged[0]
+    for offset in (0, 1):
+        s.note(f"limit {'at' if offset == 0 else 'one below'} the count of {int(counts[f])}")
+        s.program_erasure(flag_beats, 0, int(counts[f]) - offset)
+        s.commit()
+        s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+    s.drain()
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_sliding(rng):
+    s = start("erasure_sliding")
+    first = True
+    plans = [(space_time_bpr1(), 3, 7, None), (space_time_bpr1(), 3, 2, osd_settings(threshold=1)),
+             (codes.toric_window(4, 4, 6), 6, 1, None), (codes.toric_window(4, 4, 6), 2, 3, osd_settings(threshold=1))]
+    for code, flag_beats, commit_rounds, osd in plans:
+        priors = prior_table(code, 0.01, 0.005)
+        s.note(f"{code.name}: FB {flag_beats}, C {commit_rounds}, OSD {'on' if osd else 'off'}")
+        s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x00FF, sliding=sliding_words(code, commit_rounds),
+                  osd=osd, erasure=erasure_settings(code, flag_beats, 0))
+        if first:
+            s.enable()
+            first = False
+        for k in (0, 1, 2):
+            whole = codes.attempt_code(code, commit_rounds, k + 1)
+            detectors, flips, flags = erasure_draws(whole, flag_beats, 2, 0.008, 0.03, rng)
+            for f in range(len(detectors)):
+                s.job(code, detectors[f], int(flips[f]), flags=flags[f], commit_rounds=commit_rounds)
+        s.note("only a retained round erased, all-zero detectors")
+        whole = codes.attempt_code(code, commit_rounds, 2)
+        flags = np.zeros((whole.rounds * flag_beats, code.z), dtype=np.uint8)
+        flags[(code.rounds - 1) * flag_beats, 1] = 1
+        s.job(code, np.zeros((whole.mb, code.z), dtype=np.uint8), flags=flags, commit_rounds=commit_rounds)
+        s.drain()
+        s.snapshot_windows()
+        s.read_osd_statistics()
+        s.read_erasure_statistics()
+    return s
+
+
+def test_erasure_off(rng):
+    """Design review row E3: FB = 0 written alone switches the feature off, whatever the sources hold."""
+    s = start("erasure_off")
+    code = codes.gross_code()
+    flag_beats = 18
+    priors = prior_table(code, 0.01, 0.01)
+    detectors, flips, flags = erasure_draws(code, flag_beats, 4, 0.01, 0.03, rng)
+    s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, flag_beats, 0, 3))
+    s.enable()
+    for f in range(len(detectors)):
+        s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+
+    s.note("FB 0 alone, with a source that would fail rule 10")
+    s.write(m.REG_ERASURE_SOURCE_BASE + 4 * 2, 1 | 30 << 8)
+    s.write_strobed(m.REG_ERASURE, 0, 0x1)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_ERASURE)
+    s.read(m.REG_ERASURE_SOURCE_BASE + 4 * 2)
+    for f in range(len(detectors)):
+        s.job(code, detectors[f], int(flips[f]))
+    s.job(code, np.zeros((code.mb, code.z), dtype=np.uint8))
+
+    s.note("FB back to 18: rule 10 refuses the source")
+    s.write_strobed(m.REG_ERASURE, flag_beats, 0x1)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_IRQ_STATUS, 0x3)
+    s.write(m.REG_IRQ_STATUS, 0x3)
+    s.job(code, detectors[0], int(flips[0]))
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_switch(rng):
+    """Code switches that change FB, one of them while a job of the old bank is open."""
+    s = start("erasure_switch")
+    bb, window = codes.gross_code(), codes.bb90_window(2)
+    bb_priors, window_priors = prior_table(bb, 0.01, 0.01), prior_table(window, 0.01, 0.01)
+    bb_draws = erasure_draws(bb, 1, 6, 0.01, 0.05, rng)
+    window_draws = erasure_draws(window, 9, 6, 0.01, 0.03, rng)
+    s.program(bb, bb_priors, threshold=6, mask=0x00FF, erasure=erasure_settings(bb, 1))
+    s.enable()
+    for f in range(2):
+        s.job(bb, bb_draws[0][f], int(bb_draws[1][f]), flags=bb_draws[2][f])
+    s.note("bb90_r2 at FB 9")
+    s.program(window, window_priors, threshold=6, mask=0x00FF, erasure=erasure_settings(window, 9))
+    for f in range(2):
+        s.job(window, window_draws[0][f], int(window_draws[1][f]), flags=window_draws[2][f])
+    s.note("bb144 without flags")
+    s.program(bb, bb_priors, threshold=6, mask=0x00FF, erasure=erasure_settings(bb, 0))
+    for f in range(2):
+        s.job(bb, bb_draws[0][f], int(bb_draws[1][f]))
+
+    s.note("commit of FB 9 in the middle of a job without flags: it keeps its bank")
+    s.program(window, window_priors, threshold=6, mask=0x00FF, erasure=erasure_settings(window, 9), commit=False)
+    raw = m.raw_beats(bb_draws[0][2], bb.bpr)
+    tag = s.next_tag()
+    for k in range(3):
+        s.beat(m.pack_lanes(raw[k]), tag, 0, False)
+    s.write(m.REG_CMD, m.CMD_COMMIT)
+    for _ in range(6):
+        s.read(m.REG_ID)
+    s.read(m.REG_STATUS, 0x7)
+    for k in range(3, bb.mb):
+        last = k == bb.mb - 1
+        s.beat(m.pack_lanes(raw[k]), tag, 0, last, int(bb_draws[1][2]) if last else 0)
+    s.settle()
+    for f in range(2, 4):
+        s.job(window, window_draws[0][f], int(window_draws[1][f]), flags=window_draws[2][f])
+    s.read(m.REG_ERASURE)
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_framing(rng):
+    s = start("erasure_framing")
+    code = codes.bb90_window(2)
+    flag_beats = 2
+    priors = prior_table(code, 0.01, 0.01)
+    s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, flag_beats))
+    s.enable()
+    detectors, flips, flags = erasure_draws(code, flag_beats, 8, 0.01, 0.05, rng)
+    beats = [interleave(m.raw_beats(detectors[f], code.bpr), flags[f], code.bpr, flag_beats) for f in range(8)]
+    count = len(beats[0])
+
+    def partial(f, tag, upto, last_at=None, outcome=0x1234, index_of=None):
+        for k in range(upto):
+            data, index = beats[f][k]
+            index = index if index_of is None else index_of(k, index)
+            last = k == last_at
+            s.beat(m.pack_lanes(data), tag, index, last, outcome if last else 0)
+
+    s.job(code, detectors[0], int(flips[0]), flags=flags[0])
+    s.note("early TLAST on a flag beat of round 0: rule d keeps the outcome")
+    partial(1, s.next_tag(), code.bpr + 1, last_at=code.bpr)
+    s.job(code, detectors[1], int(flips[1]), flags=flags[1])
+    s.note("early TLAST on the first flag beat of the last round")
+    partial(2, s.next_tag(), count - flag_beats + 1, last_at=count - flag_beats)
+    s.note("TLAST on the last detector beat, before the flag beats")
+    partial(3, s.next_tag(), count - flag_beats, last_at=count - flag_beats - 1)
+    s.job(code, detectors[2], int(flips[2]), flags=flags[2])
+
+    s.note("missing TLAST on the last flag beat: rule e, outcome 0, then discard up to a TLAST")
+    tag = s.next_tag()
+    partial(4, tag, count)
+    s.beat(0, tag, 1, False)
+    s.beat(0, tag, 1, True)
+    s.job(code, detectors[3], int(flips[3]), flags=flags[3])
+
+    s.note("round index 1 on the second flag beat of round 0: rule b")
+    tag = s.next_tag()
+    partial(5, tag, code.bpr + 2, index_of=lambda k, index: 1 if k == code.bpr + 1 else index)
+    for data, index in beats[5][code.bpr + 2 :]:
+        s.beat(m.pack_lanes(data), tag, index, False)
+    s.beat(0, tag, 1, True)
+    s.job(code, detectors[4], int(flips[4]), flags=flags[4])
+
+    s.note("round index 0 on a flag beat of round 1: rule b")
+    tag = s.next_tag()
+    partial(6, tag, count - 1, index_of=lambda k, index: 0 if k == count - 2 else index)
+    s.beat(0, tag, 1, True)
+    s.note("a new job's first beat in place of a flag beat: rule a, and the beat starts the next job")
+    tag = s.next_tag()
+    partial(7, tag, code.bpr + 1)
+    s.job(code, detectors[5], int(flips[5]), flags=flags[5])
+
+    s.note("flush on a flag beat of round 0: the rest of the round is dropped")
+    tag = s.next_tag()
+    partial(0, tag, code.bpr + 1)
+    s.write(m.REG_CMD, m.CMD_FLUSH)
+    s.pause(FLUSH_PAUSE)
+    for data, index in beats[0][code.bpr + 1 : code.bpr + flag_beats]:
+        s.beat(m.pack_lanes(data), tag, index, False)
+    s.job(code, detectors[6], int(flips[6]), flags=flags[6])
+
+    s.note("rule 10")
+    s.write(m.REG_ERASURE, 13 | m.ERASED_MAX << 16)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.write(m.REG_ERASURE, 12 | m.ERASED_MAX << 16)
+    s.write(m.REG_ERASURE_SOURCE_BASE + 4 * 17, 1 | 24 << 8)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.note("a source above NB is not checked")
+    s.write(m.REG_ERASURE_SOURCE_BASE + 4 * 17, 1 | 23 << 8)
+    s.write(m.REG_ERASURE_SOURCE_BASE + 4 * 20, 1 | 31 << 8)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_IRQ_STATUS, 0x3)
+    s.write(m.REG_IRQ_STATUS, 0x3)
+
+    s.note("registers")
+    s.write(m.REG_ERASURE, 0xFFFFFFFF)
+    s.read(m.REG_ERASURE)
+    for col in (0, 5, 23, 24, 31):
+        s.write(m.REG_ERASURE_SOURCE_BASE + 4 * col, 0xFFFFFFFF)
+        s.read(m.REG_ERASURE_SOURCE_BASE + 4 * col)
+    for addr in (m.REG_STAT_ERASED, m.REG_STAT_LIMIT_REJECTS, m.REG_ERASED_HIST_BASE, m.REG_ERASED_HIST_BASE + 0x3C,
+                 0x0A4, 0x0BC):
+        assert s.write(addr, 0xFFFFFFFF) == 1
+        s.read(addr)
+    s.read(m.REG_ID)
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_small(rng):
+    s = start("erasure_small", m.SMALL)
+    code = space_time_small()
+    priors = rng.integers(4, 12, size=(code.nb, code.z))
+    flag_beats = 2
+    s.note("register widths of the reduced build")
+    s.write(m.REG_ERASURE, 0xFFFFFFFF)
+    s.read(m.REG_ERASURE)
+    for col in (0, 5, 6, 31):
+        s.write(m.REG_ERASURE_SOURCE_BASE + 4 * col, 0xFFFFFFFF)
+        s.read(m.REG_ERASURE_SOURCE_BASE + 4 * col)
+
+    s.note(f"{code.name}: FB {flag_beats}, every flag word in use")
+    s.program(code, priors, cap=8, threshold=2, mask=0x0007, erasure=erasure_settings(code, flag_beats, 0))
+    s.read(m.REG_COMMIT_ERROR)
+    s.enable()
+    detectors, flips, flags = erasure_draws(code, flag_beats, 8, 0.05, 0.1, rng)
+    for f in range(len(detectors)):
+        s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+    erased_zero_job(s, code, flag_beats, 3, 2)
+
+    s.note("sliding, C 1, OSD on")
+    s.program(code, priors, cap=8, threshold=2, mask=0x0007, sliding=sliding_words(code, 1),
+              osd=osd_settings(threshold=1), erasure=erasure_settings(code, flag_beats, 1, 6))
+    for k in (0, 1, 2, 3):
+        whole = codes.attempt_code(code, 1, k + 1)
+        detectors, flips, flags = erasure_draws(whole, flag_beats, 2, 0.05, 0.1, rng)
+        for f in range(len(detectors)):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+    s.drain()
+    s.snapshot_windows()
+    s.read_osd_statistics()
+    s.read_erasure_statistics()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -1990,6 +2366,14 @@ TESTS = {
     "osd_stats": test_osd_stats,
     "osd_strobes": test_osd_strobes,
     "osd_k_reset": test_osd_k_reset,
+    "erasure_codes": test_erasure_codes,
+    "erasure_geometry": test_erasure_geometry,
+    "erasure_limit": test_erasure_limit,
+    "erasure_sliding": test_erasure_sliding,
+    "erasure_off": test_erasure_off,
+    "erasure_switch": test_erasure_switch,
+    "erasure_framing": test_erasure_framing,
+    "erasure_small": test_erasure_small,
 }
 
 
