@@ -490,7 +490,8 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
     if use_flags:
         flags = np.asarray(flags, dtype=bool)
         window_rounds = mb // bpr
-        assert flags.shape[1] == (window_rounds + (total - mb) // bpr) * flag_beats, "flag words do not match the rounds"
+        rounds = window_rounds + (total - mb) // bpr
+        assert flags.shape[1] == rounds * flag_beats, "flag words do not match the rounds"
 
     arith = Arithmetic(fixed, norm)
     converged = np.ones(frames, dtype=bool)

@@ -321,14 +321,15 @@ def test_job_length_with_flag_beats():
 
 
 @pytest.mark.parametrize("fixed", [True, False])
-@pytest.mark.parametrize("name, flag_beats, commit_rounds", [("st", 3, 2), ("st", 1, 7), ("toric", 6, 1), ("toric", 2, 3)])
+@pytest.mark.parametrize("name, flag_beats, commit_rounds",
+                         [("st", 3, 2), ("st", 1, 7), ("toric", 6, 1), ("toric", 2, 3)])
 def test_each_column_of_an_attempt_is_counted_once(fixed, name, flag_beats, commit_rounds):
     code = vectors.space_time_bpr1() if name == "st" else codes.toric_window(4, 4, 6)
     whole = codes.attempt_code(code, commit_rounds, 3)
     rng = np.random.default_rng(17)
     detectors, _, flags = vectors.erasure_draws(whole, flag_beats, 3, 0.005, 0.05, rng)
     erased = decoder.erased_columns(flags, vectors.erasure_sources(whole, flag_beats), whole.nb, whole.z)
-    result = decoder.decode_attempt(code.rows, code.nb, code.z, 8.0 if not fixed else 8, detectors, code.logicals,
+    result = decoder.decode_attempt(code.rows, code.nb, code.z, 8 if fixed else 8.0, detectors, code.logicals,
                                     14, 4, code.bpr, commit_rounds, codes.commit_mask(code, commit_rounds),
                                     fixed=fixed, flags=flags, flag_beats=flag_beats,
                                     sources=vectors.erasure_sources(code, flag_beats))
