@@ -87,7 +87,6 @@ OSD_ORDER_RESET = 4
 OSD_LIMITS_RESET = 0x1FFF_0000
 ERASED_STAT_NAMES = ("erased", "erased_accepts", "limit_rejects")
 ERASED_MAX = decoder.ERASED_MAX
-ERASURE_RESET = ERASED_MAX << 16
 ERASURE_SOURCES = 32
 
 
