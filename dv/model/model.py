@@ -87,7 +87,7 @@ OSD_ORDER_RESET = 4
 OSD_LIMITS_RESET = 0x1FFF_0000
 ERASED_STAT_NAMES = ("erased", "erased_accepts", "limit_rejects")
 ERASED_MAX = decoder.ERASED_MAX
-ERASURE_SOURCES = 32
+ERASURE_SOURCES = 24
 
 
 @dataclass(frozen=True)
@@ -164,6 +164,7 @@ class Bank:
     osd_cost_limit: int = OSD_COST_MAX
     flag_beats: int = 0
     erasure_prior: int = 0
+    bin_shift: int = 0
     erasure_limit: int = ERASED_MAX
     sources: np.ndarray = None
     outcome_map: list = field(default_factory=lambda: [1 << i for i in range(OUTCOME_W)])
@@ -512,6 +513,7 @@ class Block:
             bank.osd_cost_limit = (data >> 16) & OSD_COST_MAX
         elif addr == REG_ERASURE:
             bank.flag_beats = data & b.flag_beats_mask
+            bank.bin_shift = (data >> 5) & 7
             bank.erasure_prior = (data >> 8) & 0x7F
             bank.erasure_limit = (data >> 16) & ERASED_MAX
         elif REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
@@ -556,7 +558,7 @@ class Block:
         if addr == REG_OSD_LIMITS:
             return bank.osd_threshold | bank.osd_cost_limit << 16
         if addr == REG_ERASURE:
-            return bank.flag_beats | bank.erasure_prior << 8 | bank.erasure_limit << 16
+            return bank.flag_beats | bank.bin_shift << 5 | bank.erasure_prior << 8 | bank.erasure_limit << 16
         if REG_OUTCOME_MAP <= addr < REG_OUTCOME_MAP + 4 * OUTCOME_W:
             return bank.outcome_map[(addr - REG_OUTCOME_MAP) // 4]
         if REG_ERASURE_SOURCE_BASE <= addr < REG_ERASURE_SOURCE_BASE + 4 * ERASURE_SOURCES:
@@ -857,10 +859,11 @@ class Block:
             self.bump(self.live_erased, "erased")
             if (word >> 8) & 1:
                 self.bump(self.live_erased, "erased_accepts")
-        if job.erased > job.bank.erasure_limit:
+        decoded = ((word >> 10) & 3) == STATUS_DECODED
+        if decoded and job.erased > job.bank.erasure_limit:
             self.bump(self.live_erased, "limit_rejects")
-        if masked_clean(job.bank, word):
-            self.bump(self.live_erased_hist, min(job.erased, HIST_BINS - 1))
+        if decoded and masked_clean(job.bank, word):
+            self.bump(self.live_erased_hist, min(job.erased >> job.bank.bin_shift, HIST_BINS - 1))
 
 
 def raw_beats(detectors, bpr):

@@ -254,7 +254,7 @@ def test_erasure_registers_in_the_reduced_build():
     assert block.apb_read(m.REG_ID) == (0x494D4204, 0)
     assert block.apb_read(m.REG_ERASURE) == (0xFFFF_0000, 0)
     block.apb_write(m.REG_ERASURE, 0xFFFFFFFF)
-    assert block.apb_read(m.REG_ERASURE) == (0xFFFF_7F07, 0)
+    assert block.apb_read(m.REG_ERASURE) == (0xFFFF_7FE7, 0)
     for col in range(m.ERASURE_SOURCES):
         assert block.apb_write(m.REG_ERASURE_SOURCE_BASE + 4 * col, 0xFFFFFFFF) == 0
         expected = 0x0701 if col < 6 else 0
@@ -262,9 +262,10 @@ def test_erasure_registers_in_the_reduced_build():
     full = m.Block(m.FULL)
     full.apb_write(m.REG_ERASURE, 0xFFFFFFFF)
     full.apb_write(m.REG_ERASURE_SOURCE_BASE + 4 * 23, 0xFFFFFFFF)
-    assert full.apb_read(m.REG_ERASURE) == (0xFFFF_7F1F, 0)
+    assert full.apb_read(m.REG_ERASURE) == (0xFFFF_7FFF, 0)
     assert full.apb_read(m.REG_ERASURE_SOURCE_BASE + 4 * 23) == (0x1F01, 0)
-    assert full.apb_read(m.REG_ERASURE_SOURCE_BASE + 4 * 24) == (0, 0)
+    assert full.apb_read(m.REG_ERASURE_SOURCE_BASE + 4 * 24) == (0, 1)
+    assert full.apb_read(0x1FC) == (0, 1)
     for addr in (m.REG_STAT_ERASED, m.REG_STAT_ERASED_ACCEPTS, m.REG_STAT_LIMIT_REJECTS, m.REG_ERASED_HIST_BASE,
                  m.REG_ERASED_HIST_BASE + 0x3C):
         assert full.apb_read(addr) == (0, 0)
