@@ -65,6 +65,15 @@ package tb_lib_pkg;
       write_reg(REG_CFG_OSD_LIMITS, code.osd_limits_word());
     endtask
 
+    static function logic [APB_ADDR_W-1:0] source_addr(input int unsigned column);
+      return APB_ADDR_W'(REG_CFG_ERASURE_SOURCE_BASE + column * 4);
+    endfunction
+
+    static task automatic program_erasure(input tb_code code);
+      write_reg(REG_CFG_ERASURE, code.erasure_word());
+      for (int column = 0; column < NB_MAX; column++) write_reg(source_addr(column), code.source_value(column));
+    endtask
+
     static task automatic wait_commit(output logic [31:0] status);
       bit error;
       int unsigned polls;

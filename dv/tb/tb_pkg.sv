@@ -73,9 +73,9 @@ package tb_pkg;
   function automatic string beat_text(input logic [63:0] data);
     decision_beat_t beat;
     beat = data;
-    return $sformatf("tag %0d acc %0d conv %0d st %0d it %0d conf %0d corr %h out %h osd %0d",
+    return $sformatf("tag %0d acc %0d conv %0d st %0d it %0d conf %0d corr %h out %h osd %0d erased %0d",
                      beat.tag, beat.accept, beat.converged, beat.status, beat.iterations,
-                     beat.confidence, beat.correction, beat.corrected, beat.osd);
+                     beat.confidence, beat.correction, beat.corrected, beat.osd, beat.erased);
   endfunction
 
   function automatic logic [63:0] with_osd(input logic [63:0] data, input bit osd);
@@ -84,6 +84,16 @@ package tb_pkg;
     beat.osd = osd;
     return beat;
   endfunction
+
+  function automatic logic [63:0] with_erased(input logic [63:0] data, input bit erased);
+    decision_beat_t beat;
+    beat = data;
+    beat.erased = erased;
+    return beat;
+  endfunction
+
+  // longest job on the stream: eight rounds of one detector beat and three flag beats
+  localparam int unsigned JOB_BEATS_MAX = 32;
 
   typedef enum int {
     READY_ALWAYS,
@@ -117,6 +127,11 @@ package tb_pkg;
     int unsigned osd_order = 4;
     int unsigned osd_threshold = 0;
     int unsigned osd_cost_limit = OSD_COST_MAX;
+    int unsigned flag_beats = 0;
+    int unsigned erasure_prior = 0;
+    int unsigned erasure_limit = ERASED_MAX;
+    bit source_enable[NB_MAX];
+    int unsigned source_word[NB_MAX];
     bit slot_valid[MB_MAX][SLOTS];
     int unsigned slot_col[MB_MAX][SLOTS];
     int unsigned slot_shift[MB_MAX][SLOTS];
@@ -135,8 +150,12 @@ package tb_pkg;
       return JOB_FIXED_CYCLES + 2 * nb + (iter_cap + 1) * max2(mb, PIPE_DEPTH) + 3 * PIPE_DEPTH;
     endfunction
 
+    function int unsigned round_beats();
+      return beats_per_round + flag_beats;
+    endfunction
+
     function int unsigned beats();
-      return rounds * beats_per_round;
+      return rounds * round_beats();
     endfunction
 
     // O(b), charged on top of J(b) when OSD is enabled
@@ -154,6 +173,21 @@ package tb_pkg;
 
     function logic [31:0] osd_limits_word();
       return 32'(osd_threshold) | (32'(osd_cost_limit) << 16);
+    endfunction
+
+    function logic [31:0] erasure_word();
+      return 32'(flag_beats) | (32'(erasure_prior) << 8) | (32'(erasure_limit) << 16);
+    endfunction
+
+    function logic [31:0] source_value(input int unsigned column);
+      return 32'(source_enable[column]) | (32'(source_word[column]) << 8);
+    endfunction
+
+    function void clear_sources();
+      for (int column = 0; column < NB_MAX; column++) begin
+        source_enable[column] = 1'b0;
+        source_word[column] = 0;
+      end
     endfunction
 
     function logic [31:0] geometry_word();
@@ -219,9 +253,9 @@ package tb_pkg;
     job_kind_e kind;
     logic [15:0] outcome;
     int unsigned beats;
-    logic [63:0] data[8];
-    logic [TUSER_W-1:0] user[8];
-    bit last[8];
+    logic [63:0] data[JOB_BEATS_MAX];
+    logic [TUSER_W-1:0] user[JOB_BEATS_MAX];
+    bit last[JOB_BEATS_MAX];
     logic [63:0] expected;
     logic [63:0] expected_mask;
 

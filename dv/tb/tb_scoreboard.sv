@@ -23,7 +23,7 @@ module tb_scoreboard
     if (beat.status == 2'd3) tb_pkg::tb_error($sformatf("decision: status 3: %h", data));
     if (beat.iterations > ITER_CAP_MAX) tb_pkg::tb_error($sformatf("decision: iterations %0d", beat.iterations));
     if (beat.status != STATUS_DECODED) begin
-      if (beat.accept || beat.converged || beat.osd || beat.iterations != 0 || beat.confidence != 0
+      if (beat.accept || beat.converged || beat.osd || beat.erased || beat.iterations != 0 || beat.confidence != 0
           || beat.correction != 0)
         tb_pkg::tb_error($sformatf("decision: undecoded job with decoder fields: %s", tb_pkg::beat_text(data)));
     end
@@ -33,6 +33,8 @@ module tb_scoreboard
       tb_pkg::tb_error($sformatf("decision: converged and OSD both set: %s", tb_pkg::beat_text(data)));
     if (beat.osd && beat.iterations == 0)
       tb_pkg::tb_error($sformatf("decision: OSD bit at iteration zero: %s", tb_pkg::beat_text(data)));
+    if (beat.erased && beat.iterations == 0)
+      tb_pkg::tb_error($sformatf("decision: erased frame decided at iteration zero: %s", tb_pkg::beat_text(data)));
     if (beat.status == STATUS_DECODED && beat.iterations == 0) begin
       if (!beat.converged || beat.confidence != CONF_FULL || beat.correction != 0)
         tb_pkg::tb_error($sformatf("decision: iteration-zero fields: %s", tb_pkg::beat_text(data)));
