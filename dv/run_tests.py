@@ -84,6 +84,16 @@ TESTS = [
     ("gaps_osd_sliding_expiry", "small"),
     ("gaps_osd_sliding_backpressure", "small"),
     ("gaps_osd_k_columns", "small"),
+    ("erasure_latency", "full"),
+    ("erasure_sliding_latency", "full"),
+    ("erasure_latency_match", "small"),
+    ("erasure_limit", "small"),
+    ("erasure_frame_errors", "small"),
+    ("erasure_reset_flush", "small"),
+    ("erasure_off", "small"),
+    ("erasure_code_switch", "small"),
+    ("erasure_backpressure", "small"),
+    ("erasure_first_cycle", "small"),
 ]
 
 # unit testbenches: name, file list, top

@@ -10,6 +10,7 @@ module tb_top;
   import tb_tests_timing_pkg::tb_tests_timing;
   import tb_tests_sliding_pkg::tb_tests_sliding;
   import tb_tests_osd_pkg::tb_tests_osd;
+  import tb_tests_erasure_pkg::tb_tests_erasure;
   import tb_tests_cover_pkg::tb_tests_cover;
   import tb_tests_gaps_pkg::tb_tests_gaps;
 
@@ -229,6 +230,7 @@ module tb_top;
       if (!found) tb_tests_timing::run(test, found);
       if (!found) tb_tests_sliding::run(test, found);
       if (!found) tb_tests_osd::run(test, found);
+      if (!found) tb_tests_erasure::run(test, found);
       if (!found) tb_tests_cover::run(test, found);
       if (!found) tb_tests_gaps::run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
