@@ -704,7 +704,7 @@ package tb_tests_erasure_pkg;
         tb_lib::write_reg(REG_IRQ_STATUS, IRQ_FRAME);
       end
 
-      // no TLAST on the last flag beat: outcome 0, discard up to the next TLAST
+      // no TLAST on the last flag beat
       job = new_job(code, FRAME_STUCK, FLAGS_RANDOM);
       job.last[job.beats-1] = 1'b0;
       tb_expect::expect_beat(job.frame_error_beat(16'h0), BEAT_ALL);
@@ -715,7 +715,7 @@ package tb_tests_erasure_pkg;
       tb_lib::drain(5000);
       tb_lib::check_reg(REG_IRQ_STATUS, IRQ_FRAME, IRQ_FRAME);
 
-      // a job sent without its flag beats ends without TLAST at its last beat
+      // detector beats alone, the second one breaks the round index
       code.flag_beats = 0;
       make_flags(code, FLAGS_NONE, flags);
       job = flag_job(code, FRAME_ZERO, 0, flags, 16'h0);
@@ -730,7 +730,7 @@ package tb_tests_erasure_pkg;
       check_counters("erasure frame errors", 0, code.check_mask);
     endtask
 
-    // reset or flush between the beats of round 0: one frame error, nothing lost behind it
+    // reset or flush inside round 0
     static task automatic test_reset_flush();
       tb_code code;
       tb_job job;
@@ -765,7 +765,7 @@ package tb_tests_erasure_pkg;
           tb_expect::expect_beat(job.frame_error_beat(16'h0), BEAT_ALL);
         end
 
-        // the remaining beats of the job, then jobs that must all be decided in order
+        // rest of the job, then jobs decided in order
         next.delete();
         next.push_back(new_job(code, FRAME_ZERO, FLAGS_ONE));
         next.push_back(new_job(code, FRAME_STUCK, FLAGS_NONE));
@@ -813,6 +813,12 @@ package tb_tests_erasure_pkg;
       tb_lib::expect_job(job);
       tb_lib::send_job(job, 0, ok);
       tb_lib::drain(2000);
+
+      // sources past NB_MAX read 0 and ignore writes
+      if (NB_MAX < 32) begin
+        tb_lib::write_reg(tb_lib::source_addr(NB_MAX), 32'h0000_0101);
+        tb_lib::check_reg(tb_lib::source_addr(NB_MAX), 32'h0, '1);
+      end
 
       // sources of columns at or above NB are not checked
       if (code.nb < NB_MAX) begin
