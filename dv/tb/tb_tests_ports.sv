@@ -789,13 +789,14 @@ package tb_tests_ports_pkg;
 
       code = small_code(1);
       start(code);
-      unmapped = '{14'h01C, 14'h038, 14'h03C, 14'h080, 14'h098, 14'h0FC, 14'h110, 14'h124, 14'h13C, 14'h180, 14'h1FC,
+      unmapped = '{14'h01C, 14'h038, 14'h03C, 14'h080, 14'h0A4, 14'h0BC, 14'h110, 14'h128, 14'h13C, 14'h1E0, 14'h1FC,
                    14'h480, 14'h4FC, 14'hFFC,
                    APB_ADDR_W'(LLR_END), 14'h1FFC, APB_ADDR_W'(SUPPORT_END), 14'h3FFC};
       misaligned = '{14'h001, 14'h006, 14'h00F, 14'h012, 14'h043, 14'h08D, 14'h101, 14'h142, 14'h203, 14'h401, 14'h47E,
                      14'h1001, 14'h2002};
       read_only = '{REG_ID, REG_STATUS, REG_COMMIT_ERROR, REG_STAT_BASE, 14'h034, REG_HIST_BASE, 14'h07C,
-                    REG_STAT_OSD_RUNS, REG_STAT_OSD_ACCEPTS, REG_OSD_CONF_HIST_BASE, 14'h47C};
+                    REG_STAT_OSD_RUNS, REG_STAT_OSD_ACCEPTS, REG_OSD_CONF_HIST_BASE, 14'h47C, REG_STAT_ERASED,
+                    REG_STAT_LIMIT_REJECTS, REG_ERASED_HIST_BASE, 14'h0FC};
 
       foreach (unmapped[index]) begin
         wait_range(unmapped[index], 1'b0, 1'b1, low, high);
