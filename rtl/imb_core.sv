@@ -15,9 +15,10 @@ module imb_core
     output logic             [CYCLES_W-1:0]               core_ingest_remaining_o,
     input  logic             [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
 
-    // prior table
-    output table_req_t                 core_store_llr_req_o,
-    input  logic       [LLR_ROW_W-1:0] store_core_llr_rdata_i,
+    // prior table and flag words
+    output table_req_t                  core_store_llr_req_o,
+    input  logic        [LLR_ROW_W-1:0] store_core_llr_rdata_i,
+    input  flag_words_t [  WINDOWS-1:0] ingest_core_flags_i,
 
     // confidence pass
     output conf_start_t              core_conf_start_o,
@@ -211,6 +212,7 @@ module imb_core
       .control_init_step_i   (control_core_step),
       .core_store_llr_req_o  (core_store_llr_req_o),
       .store_core_llr_rdata_i(store_core_llr_rdata_i),
+      .core_init_flags_i     (ingest_core_flags_i[control_core_job.desc.window]),
       .init_post_write_o     (init_post_write),
       .init_core_status_o    (init_core_status)
   );

@@ -14,6 +14,7 @@ module imb_core_attempt
     input logic [CORRECTION_W-1:0] core_attempt_correction_i,
     input logic                    core_attempt_solved_i,
     input logic [  OSD_COST_W-1:0] core_attempt_cost_i,
+    input logic [    ERASED_W-1:0] core_attempt_erased_i,
 
     // earlier windows of the attempt combined with it
     output logic                    attempt_core_converged_o,
@@ -21,7 +22,8 @@ module imb_core_attempt
     output logic [      CONF_W-1:0] attempt_core_confidence_o,
     output logic [CORRECTION_W-1:0] attempt_core_correction_o,
     output logic                    attempt_core_osd_o,
-    output logic [  OSD_COST_W-1:0] attempt_core_osd_cost_o
+    output logic [  OSD_COST_W-1:0] attempt_core_osd_cost_o,
+    output logic [    ERASED_W-1:0] attempt_core_erased_o
 );
 
   logic                    converged_q;
@@ -31,6 +33,7 @@ module imb_core_attempt
   logic                    solved_any_q;
   logic                    resolved_q;
   logic [  OSD_COST_W-1:0] cost_q;
+  logic [    ERASED_W-1:0] erased_q;
 
   logic                    window_converged;
   logic [      ITER_W-1:0] window_iterations;
@@ -47,6 +50,8 @@ module imb_core_attempt
   logic                    solved_any;
   logic                    resolved;
   logic [  OSD_COST_W-1:0] cost;
+  logic [      ERASED_W:0] erased_sum;
+  logic [    ERASED_W-1:0] erased;
 
   // a window decided at iteration zero adds the identity
   assign window_converged = core_attempt_zero_i || core_attempt_converged_i;
@@ -65,6 +70,8 @@ module imb_core_attempt
   assign solved_any = solved_any_q || window_solved;
   assign resolved = resolved_q && window_resolved;
   assign cost = (window_cost > cost_q) ? window_cost : cost_q;
+  assign erased_sum = (ERASED_W + 1)'(erased_q) + (ERASED_W + 1)'(core_attempt_erased_i);
+  assign erased = erased_sum[ERASED_W] ? ERASED_MAX : erased_sum[ERASED_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,6 +82,7 @@ module imb_core_attempt
       solved_any_q <= 1'b0;
       resolved_q   <= 1'b1;
       cost_q       <= '0;
+      erased_q     <= '0;
     end else if (core_attempt_clear_i) begin
       converged_q  <= 1'b1;
       iterations_q <= '0;
@@ -83,6 +91,7 @@ module imb_core_attempt
       solved_any_q <= 1'b0;
       resolved_q   <= 1'b1;
       cost_q       <= '0;
+      erased_q     <= '0;
     end else if (core_attempt_fold_i) begin
       converged_q  <= converged;
       iterations_q <= iterations;
@@ -91,6 +100,7 @@ module imb_core_attempt
       solved_any_q <= solved_any;
       resolved_q   <= resolved;
       cost_q       <= cost;
+      erased_q     <= erased;
     end
   end
 
@@ -100,5 +110,6 @@ module imb_core_attempt
   assign attempt_core_correction_o = correction;
   assign attempt_core_osd_o        = resolved && solved_any;
   assign attempt_core_osd_cost_o   = cost;
+  assign attempt_core_erased_o     = erased;
 
 endmodule

@@ -98,6 +98,7 @@ module imb_core_control
   logic        [   CORRECTION_W-1:0] attempt_core_correction;
   logic                              attempt_core_osd;
   logic        [     OSD_COST_W-1:0] attempt_core_osd_cost;
+  logic        [       ERASED_W-1:0] attempt_core_erased;
 
   // token
   core_token_t                       token_q;
@@ -358,12 +359,14 @@ module imb_core_control
       .core_attempt_correction_i(conf_correction_q ^ osd_control_window_i.correction),
       .core_attempt_solved_i    (osd_control_window_i.solved),
       .core_attempt_cost_i      (osd_control_window_i.cost),
+      .core_attempt_erased_i    (init_control_status_i.erased),
       .attempt_core_converged_o (attempt_core_converged),
       .attempt_core_iterations_o(attempt_core_iterations),
       .attempt_core_confidence_o(attempt_core_confidence),
       .attempt_core_correction_o(attempt_core_correction),
       .attempt_core_osd_o       (attempt_core_osd),
-      .attempt_core_osd_cost_o  (attempt_core_osd_cost)
+      .attempt_core_osd_cost_o  (attempt_core_osd_cost),
+      .attempt_core_erased_o    (attempt_core_erased)
   );
 
   // result token
@@ -391,6 +394,7 @@ module imb_core_control
         token_d.correction = attempt_core_correction;
         token_d.osd = attempt_core_osd;
         token_d.osd_cost = attempt_core_osd_cost;
+        token_d.erased = attempt_core_erased;
         token_load = init_done && init_zero_decision && !job_expired;
       end
       CORE_FINISH: begin
@@ -400,6 +404,7 @@ module imb_core_control
         token_d.correction = attempt_core_correction;
         token_d.osd = attempt_core_osd;
         token_d.osd_cost = attempt_core_osd_cost;
+        token_d.erased = attempt_core_erased;
         token_load = finish_ready && !job_expired && !job_q.middle;
       end
       CORE_OSD: begin
@@ -409,6 +414,7 @@ module imb_core_control
         token_d.correction = attempt_core_correction;
         token_d.osd = attempt_core_osd;
         token_d.osd_cost = attempt_core_osd_cost;
+        token_d.erased = attempt_core_erased;
         token_load = osd_take && !job_q.middle;
       end
       CORE_DRAIN: begin

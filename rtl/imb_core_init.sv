@@ -9,30 +9,46 @@ module imb_core_init
     input core_step_t control_init_step_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // prior table
-    output table_req_t                 core_store_llr_req_o,
-    input  logic       [LLR_ROW_W-1:0] store_core_llr_rdata_i,
+    // prior table and the flag words of the window
+    output table_req_t                  core_store_llr_req_o,
+    input  logic        [LLR_ROW_W-1:0] store_core_llr_rdata_i,
+    input  flag_words_t                 core_init_flags_i,
 
     // posterior writes and the end of the initialization
     output post_init_t init_post_write_o,
     output core_init_t init_core_status_o
 );
 
-  logic                   init_req_active_q;
-  logic       [COL_W-1:0] init_req_col_q;
-  logic                   init_req_last;
-  logic                   init_req_valid;
-  logic                   init_wr_valid_q;
-  logic                   init_wr_last_q;
-  logic       [COL_W-1:0] init_wr_col_q;
-  post_word_t             init_word;
-  logic                   init_word_negative;
-  logic                   init_negative_q;
-  logic                   init_done;
-  logic                   init_zero_window;
-  logic                   fill_active_q;
-  logic       [COL_W-1:0] fill_col_q;
-  logic                   fill_write;
+  logic                           init_req_active_q;
+  logic            [   COL_W-1:0] init_req_col_q;
+  logic                           init_req_last;
+  logic                           init_req_valid;
+  logic                           init_wr_valid_q;
+  logic                           init_wr_last_q;
+  logic            [   COL_W-1:0] init_wr_col_q;
+  post_word_t                     init_word;
+  logic                           init_word_negative;
+  logic                           init_negative_q;
+  logic                           init_done;
+  logic                           init_zero_window;
+  logic                           fill_active_q;
+  logic            [   COL_W-1:0] fill_col_q;
+  logic                           fill_write;
+
+  // erasures
+  logic                           erasure_on;
+  erasure_source_t                req_source;
+  logic                           req_committed;
+  lane_mask_t                     req_flags;
+  lane_mask_t                     init_erased_q;
+  lane_mask_t                     init_keep;
+  logic                           init_counted_q;
+  logic                           init_erased_seen_q;
+  logic            [     Z_W-1:0] column_erased;
+  logic            [     Z_W-1:0] column_erased_q;
+  logic                           column_valid_q;
+  logic            [ERASED_W-1:0] window_erased_q;
+  post_t                          erasure_prior;
 
   // prior requests
   assign init_req_valid = control_init_step_i.init && init_req_active_q;
@@ -58,6 +74,42 @@ module imb_core_init
     core_store_llr_req_o.col = init_req_col_q;
   end
 
+  // erasure source of the requested block-column
+  assign erasure_on = (control_init_job_i.cfg.erasure.flag_beats != '0);
+
+  always_comb begin
+    req_source = '0;
+    req_committed = 1'b0;
+    for (int unsigned col = 0; col < NB_MAX; col++) begin
+      if (init_req_col_q == COL_W'(col)) begin
+        req_source = control_init_job_i.cfg.erasure.source[col];
+        req_committed = control_init_job_i.cfg.sliding.commit_mask[col];
+      end
+    end
+  end
+
+  always_comb begin
+    req_flags = '0;
+    for (int unsigned word = 0; word < FW_MAX; word++) begin
+      if (req_source.word == FLAG_W'(word)) begin
+        req_flags = core_init_flags_i[word];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_erased_q  <= '0;
+      init_counted_q <= 1'b0;
+    end else if (init_req_valid) begin
+      for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+        init_erased_q[lane] <= erasure_on && req_source.enable && req_flags[lane]
+                               && control_init_job_i.lane_valid[lane];
+      end
+      init_counted_q <= !control_init_job_i.desc.middle || req_committed;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_wr_valid_q <= 1'b0;
@@ -72,15 +124,64 @@ module imb_core_init
     end
   end
 
-  // inactive lanes zero, -128 clamped in the posterior unit
+  // The erased mask is registered with the request, so the table data meets a
+  // single and-or level. Inactive lanes are zero, -128 is clamped in the posterior unit.
+  assign erasure_prior = post_t'(control_init_job_i.cfg.erasure.prior);
+  assign init_keep = control_init_job_i.lane_valid & ~init_erased_q;
+
   always_comb begin
     init_word_negative = 1'b0;
     for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
-      init_word[lane] = post_t'(store_core_llr_rdata_i[lane*LLR_W+:LLR_W]);
-      if (!control_init_job_i.lane_valid[lane]) begin
-        init_word[lane] = '0;
-      end
+      init_word[lane] = (post_t'(store_core_llr_rdata_i[lane*LLR_W+:LLR_W]) & {POST_W{init_keep[lane]}})
+                      | (erasure_prior & {POST_W{init_erased_q[lane]}});
       init_word_negative = init_word_negative | init_word[lane][POST_W-1];
+    end
+  end
+
+  // any erased lane keeps the window from iteration zero
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_erased_seen_q <= 1'b0;
+    end else if (control_init_step_i.start) begin
+      init_erased_seen_q <= 1'b0;
+    end else if (init_wr_valid_q) begin
+      init_erased_seen_q <= init_erased_seen_q | (|init_erased_q);
+    end
+  end
+
+  // erased-column count of the window
+  always_comb begin
+    column_erased = '0;
+    for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+      column_erased = column_erased + Z_W'(init_erased_q[lane]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_valid_q <= 1'b0;
+    end else begin
+      column_valid_q <= init_wr_valid_q && init_counted_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      column_erased_q <= '0;
+    end else if (init_wr_valid_q) begin
+      column_erased_q <= column_erased;
+    end
+  end
+
+  // The sum lags the last prior write by two cycles. Only a window with an erased
+  // lane has a non-zero sum, and such a window always runs iteration 1.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_erased_q <= '0;
+    end else if (control_init_step_i.start) begin
+      window_erased_q <= '0;
+    end else if (column_valid_q) begin
+      window_erased_q <= window_erased_q + ERASED_W'(column_erased_q);
     end
   end
 
@@ -95,11 +196,13 @@ module imb_core_init
   end
 
   assign init_done = control_init_step_i.init && init_wr_valid_q && init_wr_last_q;
-  assign init_zero_window = control_init_job_i.desc.zero_syndrome && !init_negative_q && !init_word_negative;
+  assign init_zero_window = control_init_job_i.desc.zero_syndrome && !init_negative_q && !init_word_negative
+                          && !init_erased_seen_q && !(|init_erased_q);
 
   always_comb begin
     init_core_status_o.done = init_done;
     init_core_status_o.zero_window = init_zero_window;
+    init_core_status_o.erased = window_erased_q;
   end
 
   // Block-columns at or above NB are zeroed through the init port while the

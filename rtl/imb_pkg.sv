@@ -539,6 +539,7 @@ package imb_pkg;
   typedef struct packed {
     logic done;
     logic zero_window;
+    logic [ERASED_W-1:0] erased;
   } core_init_t;
 
   // posterior write of the initialization and the fill

@@ -185,6 +185,7 @@ module imb_top
       .store_job_cycles_i         (store_job_cycles),
       .core_store_llr_req_o       (core_store_llr_req),
       .store_core_llr_rdata_i     (store_core_llr_rdata),
+      .ingest_core_flags_i        (ingest_core_flags),
       .core_conf_start_o          (core_conf_start),
       .conf_core_result_i         (conf_core_result),
       .conf_core_post_col_i       (conf_core_post_col),
