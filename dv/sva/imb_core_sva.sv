@@ -31,20 +31,25 @@ module imb_core_sva
     input logic             conf_done_q,
 
     // issue and write-back
-    input logic                                sched_core_valid_s1,
-    input logic        [ ROW_W-1:0]            sched_core_layer_s1,
-    input logic        [ITER_W-1:0]            sched_core_iter_s1,
-    input logic                                sched_core_sweep_s1,
-    input logic                                sched_core_carry_s1,
-    input logic                                sched_core_last_s1,
-    input logic                                core_cn_valid_s2,
-    input logic                                post_init_valid,
-    input logic        [ COL_W-1:0]            post_init_col,
-    input post_word_t                          post_init_word,
-    input logic                                core_post_wb_valid_s4,
-    input logic        [ SLOTS-1:0]            core_post_wb_slot_valid_s4,
-    input logic        [ SLOTS-1:0][COL_W-1:0] core_post_wb_col_s4,
-    input delta_word_t [ SLOTS-1:0]            shift_post_delta_s4,
+    input logic                                   sched_core_valid_s1,
+    input logic        [    ROW_W-1:0]            sched_core_layer_s1,
+    input logic        [   ITER_W-1:0]            sched_core_iter_s1,
+    input logic                                   sched_core_sweep_s1,
+    input logic                                   sched_core_carry_s1,
+    input logic                                   sched_core_last_s1,
+    input logic                                   core_cn_valid_s2,
+    input table_req_t                             core_store_llr_req_o,
+    input logic        [LLR_ROW_W-1:0]            store_core_llr_rdata_i,
+    input flag_words_t [  WINDOWS-1:0]            ingest_core_flags_i,
+    input core_job_t                              control_core_job,
+    input core_init_t                             init_core_status,
+    input logic                                   post_init_valid,
+    input logic        [    COL_W-1:0]            post_init_col,
+    input post_word_t                             post_init_word,
+    input logic                                   core_post_wb_valid_s4,
+    input logic        [    SLOTS-1:0]            core_post_wb_slot_valid_s4,
+    input logic        [    SLOTS-1:0][COL_W-1:0] core_post_wb_col_s4,
+    input delta_word_t [    SLOTS-1:0]            shift_post_delta_s4,
 
     // verdicts and the confidence pass
     input logic                      conv_core_verdict_valid,
@@ -783,5 +788,131 @@ module imb_core_sva
   ) |-> $past(
       osd_result_taken
   ));
+
+  // erasure-aware priors
+  function automatic lane_mask_t erased_lanes(input bank_cfg_t cfg, input flag_words_t flags,
+                                              input logic [COL_W-1:0] col, input lane_mask_t lane_valid);
+    erasure_source_t source;
+    source = cfg.erasure.source[col];
+    if ((cfg.erasure.flag_beats == '0) || !source.enable || (int'(source.word) >= FW_MAX)) begin
+      return '0;
+    end
+    return flags[source.word] & lane_valid;
+  endfunction
+
+  function automatic post_word_t merged_word(input logic [LLR_ROW_W-1:0] rdata, input lane_mask_t erased,
+                                             input lane_mask_t lane_valid, input post_t prior);
+    post_word_t word;
+    for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+      if (erased[lane]) begin
+        word[lane] = prior;
+      end else if (lane_valid[lane]) begin
+        word[lane] = post_t'(rdata[lane*LLR_W+:LLR_W]);
+      end else begin
+        word[lane] = '0;
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic logic [ERASED_W-1:0] erased_sum(input logic [ERASED_W-1:0] left,
+                                                     input logic [ERASED_W-1:0] right);
+    int unsigned sum;
+    sum = int'(left) + int'(right);
+    return (sum > int'(ERASED_MAX)) ? ERASED_MAX : ERASED_W'(sum);
+  endfunction
+
+  logic                      prior_check_q;
+  logic       [   COL_W-1:0] prior_col_q;
+  lane_mask_t                prior_erased_q;
+  lane_mask_t                prior_lane_valid_q;
+  logic                      prior_counted_q;
+  post_t                     prior_value_q;
+  logic                      window_erased_seen_q;
+  logic       [ERASED_W-1:0] window_erased_q;
+  logic       [ERASED_W-1:0] attempt_erased_q;
+  logic       [ERASED_W-1:0] token_erased;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_check_q <= 1'b0;
+      prior_col_q <= '0;
+      prior_erased_q <= '0;
+      prior_lane_valid_q <= '0;
+      prior_counted_q <= 1'b0;
+      prior_value_q <= '0;
+    end else begin
+      prior_check_q <= core_store_llr_req_o.valid;
+      if (core_store_llr_req_o.valid) begin
+        prior_col_q <= core_store_llr_req_o.col;
+        prior_erased_q <= erased_lanes(job_cfg_q, ingest_core_flags_i[job_q.window], core_store_llr_req_o.col,
+                                       control_core_job.lane_valid);
+        prior_lane_valid_q <= control_core_job.lane_valid;
+        prior_counted_q <= !job_q.middle || job_cfg_q.sliding.commit_mask[core_store_llr_req_o.col];
+        prior_value_q <= post_t'(job_cfg_q.erasure.prior);
+      end
+    end
+  end
+
+  // the posterior of an erased lane starts at the erasure prior, any other lane at the table value
+  a_init_prior_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prior_check_q |-> post_init_valid && (post_init_col == prior_col_q)
+                      && (post_init_word
+                          == merged_word(store_core_llr_rdata_i, prior_erased_q, prior_lane_valid_q, prior_value_q)));
+
+  // window and attempt counts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_erased_seen_q <= 1'b0;
+      window_erased_q <= '0;
+    end else if (desc_accept) begin
+      window_erased_seen_q <= 1'b0;
+      window_erased_q <= '0;
+    end else if (prior_check_q) begin
+      window_erased_seen_q <= window_erased_seen_q || (prior_erased_q != '0);
+      if (prior_counted_q) begin
+        window_erased_q <= window_erased_q + ERASED_W'($countones(prior_erased_q));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attempt_erased_q <= '0;
+    end else if (token_handshake) begin
+      attempt_erased_q <= '0;
+    end else if (window_end) begin
+      attempt_erased_q <= erased_sum(attempt_erased_q, window_erased_q);
+    end
+  end
+
+  assign token_erased = erased_sum(attempt_erased_q, window_erased_q);
+
+  a_erased_not_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    init_core_status.done && (window_erased_seen_q || (prior_check_q && (prior_erased_q != '0)))
+    |-> !init_core_status.zero_window);
+
+  a_window_erased :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    window_end |-> (init_core_status.erased == window_erased_q));
+
+  a_token_erased :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    token_first |-> (core_decision_token_o.erased
+                     == ((core_decision_token_o.status == STATUS_DECODED) ? token_erased : '0)));
+
+  c_erased_middle_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_end && (window_erased_q != '0));
+
+  c_erased_final_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_first && middle_seen_q && (core_decision_token_o.status == STATUS_DECODED) && (window_erased_q != '0));
+
+  c_erased_zero_syndrome :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    init_core_status.done && job_q.zero_syndrome
+    && (window_erased_seen_q || (prior_check_q && (prior_erased_q != '0))));
 
 endmodule
