@@ -39,6 +39,8 @@ module imb_code_store
   localparam int unsigned LOGICAL_W = 4;
   localparam int unsigned JOB_TERM_W = ITER_W + MB_W + 1;
   localparam int unsigned OSD_GROUP_SHIFT = $clog2(OSD_GROUP);
+  localparam int unsigned SOURCE_COL_W = 5;
+  localparam int unsigned SOURCE_REGS = 24;
 
   // register images
   typedef struct packed {
@@ -105,6 +107,21 @@ module imb_code_store
   } osd_limits_reg_t;
 
   typedef struct packed {
+    logic [15:0] limit;
+    logic        reserved_high;
+    logic [6:0]  prior;
+    logic [2:0]  reserved_low;
+    logic [4:0]  flag_beats;
+  } erasure_reg_t;
+
+  typedef struct packed {
+    logic [18:0] reserved_high;
+    logic [4:0]  word;
+    logic [6:0]  reserved_low;
+    logic        enable;
+  } source_reg_t;
+
+  typedef struct packed {
     logic [14:0] reserved_high;
     logic        valid;
     logic [2:0]  reserved_mid;
@@ -122,6 +139,8 @@ module imb_code_store
     commit_mask_reg_t commit_mask;
     osd_reg_t         osd;
     osd_limits_reg_t  osd_limits;
+    erasure_reg_t     erasure;
+    source_reg_t      erasure_source;
     outcome_reg_t     outcome;
     slot_reg_t        slot;
   } cfg_reg_t;
@@ -142,8 +161,11 @@ module imb_code_store
     logic                     commit_mask;
     logic                     osd;
     logic                     osd_limits;
+    logic                     erasure;
+    logic                     erasure_source;
     logic                     outcome;
     logic                     slot;
+    logic [SOURCE_COL_W-1:0]  source_col;
     logic [OUTCOME_ROW_W-1:0] outcome_row;
     logic [SLOT_ROW_W-1:0]    slot_row;
     logic [SLOT_INDEX_W-1:0]  slot_index;
@@ -154,6 +176,7 @@ module imb_code_store
     field.outcome_row = addr[5:2];
     field.slot_row = addr[8:6];
     field.slot_index = addr[5:2];
+    field.source_col = addr[6:2];
     field.geometry = (addr == REG_CFG_GEOMETRY);
     field.decode = (addr == REG_CFG_DECODE);
     field.threshold = (addr == REG_CFG_THRESHOLD);
@@ -162,13 +185,17 @@ module imb_code_store
     field.commit_mask = (addr == REG_CFG_COMMIT_MASK);
     field.osd = (addr == REG_CFG_OSD);
     field.osd_limits = (addr == REG_CFG_OSD_LIMITS);
+    field.erasure = (addr == REG_CFG_ERASURE);
+    field.erasure_source = (addr[APB_ADDR_W-1:7] == REG_CFG_ERASURE_SOURCE_BASE[APB_ADDR_W-1:7])
+                           && (int'(field.source_col) < int'(SOURCE_REGS));
     field.outcome = (addr[APB_ADDR_W-1:6] == REG_CFG_OUTCOME_MAP[APB_ADDR_W-1:6]);
     field.slot = (addr[APB_ADDR_W-1:9] == REG_CFG_SLOT_BASE[APB_ADDR_W-1:9])
                  && (int'(field.slot_row) < int'(MB_MAX));
     return field;
   endfunction
 
-  // Slots are picked by index compare, as slots 12 to 15 and rows past MB_MAX have no flops.
+  // Slots and sources are picked by index compare, as slots 12 to 15, rows past MB_MAX and
+  // sources past NB_MAX have no flops.
   // The fields are disjoint, so the image is an and-or of the selected words, which keeps
   // the read from the APB address shallow.
   function automatic logic [APB_DATA_W-1:0] field_image(bank_cfg_t cfg, cfg_field_t field);
@@ -180,9 +207,12 @@ module imb_code_store
     commit_mask_reg_t commit_mask_reg;
     osd_reg_t         osd_reg;
     osd_limits_reg_t  osd_limits_reg;
+    erasure_reg_t     erasure_reg;
+    source_reg_t      erasure_source_reg;
     outcome_reg_t     outcome_reg;
     slot_reg_t        slot_reg;
     slot_t            slot_selected;
+    erasure_source_t  source_selected;
 
     slot_selected = '0;
     for (int row = 0; row < MB_MAX; row++) begin
@@ -190,6 +220,13 @@ module imb_code_store
         if ((int'(field.slot_row) == row) && (int'(field.slot_index) == slot)) begin
           slot_selected = slot_selected | cfg.rows[row][slot];
         end
+      end
+    end
+
+    source_selected = '0;
+    for (int col = 0; col < NB_MAX; col++) begin
+      if (int'(field.source_col) == col) begin
+        source_selected = source_selected | cfg.erasure.source[col];
       end
     end
 
@@ -229,6 +266,15 @@ module imb_code_store
     osd_limits_reg.threshold = 7'(cfg.osd.threshold);
     osd_limits_reg.cost_limit = 13'(cfg.osd.cost_limit);
 
+    erasure_reg = '0;
+    erasure_reg.flag_beats = 5'(cfg.erasure.flag_beats);
+    erasure_reg.prior = 7'(cfg.erasure.prior);
+    erasure_reg.limit = 16'(cfg.erasure.limit);
+
+    erasure_source_reg = '0;
+    erasure_source_reg.enable = source_selected.enable;
+    erasure_source_reg.word = 5'(source_selected.word);
+
     outcome_reg = '0;
     outcome_reg.flips = 16'(cfg.outcome_map[field.outcome_row]);
 
@@ -245,6 +291,8 @@ module imb_code_store
            | ({APB_DATA_W{field.commit_mask}} & commit_mask_reg)
            | ({APB_DATA_W{field.osd}} & osd_reg)
            | ({APB_DATA_W{field.osd_limits}} & osd_limits_reg)
+           | ({APB_DATA_W{field.erasure}} & erasure_reg)
+           | ({APB_DATA_W{field.erasure_source}} & erasure_source_reg)
            | ({APB_DATA_W{field.outcome}} & outcome_reg)
            | ({APB_DATA_W{field.slot}} & slot_reg);
   endfunction
@@ -266,6 +314,7 @@ module imb_code_store
     cfg.osd.k = OSD_K_RESET;
     cfg.osd.order = OSD_ORDER_RESET;
     cfg.osd.cost_limit = OSD_COST_LIMIT_RESET;
+    cfg.erasure.limit = ERASURE_LIMIT_RESET;
     for (int row = 0; row < OUTCOME_W; row++) begin
       cfg.outcome_map[row] = OUTCOME_W'(1) << row;
     end
@@ -344,6 +393,8 @@ module imb_code_store
   logic                                                 is_commit_mask;
   logic                                                 is_osd;
   logic                                                 is_osd_limits;
+  logic                                                 is_erasure;
+  logic                                                 is_erasure_source;
   logic                                                 is_outcome;
   logic                                                 is_slot;
   logic                                                 is_llr;
@@ -413,6 +464,8 @@ module imb_code_store
   assign is_commit_mask = req_field.commit_mask;
   assign is_osd = req_field.osd;
   assign is_osd_limits = req_field.osd_limits;
+  assign is_erasure = req_field.erasure;
+  assign is_erasure_source = req_field.erasure_source;
   assign is_outcome = req_field.outcome;
   assign is_slot = req_field.slot;
   assign is_llr = (req_addr[APB_ADDR_W-1:12] == REG_CFG_LLR_BASE[APB_ADDR_W-1:12])
@@ -421,6 +474,7 @@ module imb_code_store
                       && (int'(support_col) < int'(NB_MAX))
                       && (int'(support_half) < int'(SUPPORT_HALVES));
   assign is_flop = is_geometry || is_decode || is_threshold || is_deadline || is_sliding
+                   || is_erasure || is_erasure_source
                    || is_commit_mask || is_osd || is_osd_limits || is_outcome || is_slot;
   assign is_table = is_llr || is_support;
   assign is_mapped = (req.addr[1:0] == 2'b00) && (is_flop || is_table);
@@ -502,6 +556,17 @@ module imb_code_store
     if (write_field.osd_limits) begin
       shadow_cfg_written.osd.threshold  = CONF_W'(merged.osd_limits.threshold);
       shadow_cfg_written.osd.cost_limit = OSD_COST_W'(merged.osd_limits.cost_limit);
+    end
+    if (write_field.erasure) begin
+      shadow_cfg_written.erasure.flag_beats = FB_W'(merged.erasure.flag_beats);
+      shadow_cfg_written.erasure.prior = QMAG_W'(merged.erasure.prior);
+      shadow_cfg_written.erasure.limit = ERASED_W'(merged.erasure.limit);
+    end
+    for (int col = 0; col < NB_MAX; col++) begin
+      if (write_field.erasure_source && (int'(write_field.source_col) == col)) begin
+        shadow_cfg_written.erasure.source[col].enable = merged.erasure_source.enable;
+        shadow_cfg_written.erasure.source[col].word   = FLAG_W'(merged.erasure_source.word);
+      end
     end
     if (write_field.outcome) begin
       shadow_cfg_written.outcome_map[write_field.outcome_row] = OUTCOME_W'(merged.outcome.flips);
@@ -594,6 +659,7 @@ module imb_code_store
       .store_check_logicals_i(shadow_cfg.logicals),
       .store_check_sliding_i (shadow_cfg.sliding),
       .store_check_osd_i     (shadow_cfg.osd),
+      .store_check_erasure_i (shadow_cfg.erasure),
       .check_store_done_o    (check_done),
       .check_store_error_o   (check_error)
   );

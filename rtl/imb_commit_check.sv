@@ -15,6 +15,8 @@ module imb_commit_check
     // the accept limits of OSD are not checked
     /* verilator lint_off UNUSEDSIGNAL */
     input  osd_cfg_t                         store_check_osd_i,
+    // nor are the erasure prior and limit
+    input  erasure_cfg_t                     store_check_erasure_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                             check_store_done_o,
     output logic         [      ERROR_W-1:0] check_store_error_o
@@ -27,6 +29,7 @@ module imb_commit_check
       (WEIGHT_W > SLOT_COUNT_W) ? WEIGHT_W + 1 : SLOT_COUNT_W + 1;
   localparam int unsigned STEP_W = $clog2(MB_MAX + 1);
   localparam int unsigned FRAMING_W = 2 * MB_W;
+  localparam int unsigned FLAG_WORDS_W = MB_W + FB_W;
   localparam logic [WEIGHT_W-1:0] WEIGHT_SAT = '1;
 
   typedef enum logic [1:0] {
@@ -35,40 +38,44 @@ module imb_commit_check
     CHECK_DECIDE
   } check_state_e;
 
-  check_state_e                               state_q;
-  logic         [   STEP_W-1:0]               step_q;
-  row_slots_t                                 row_q;
-  row_slots_t                                 row_selected;
-  logic                                       row_valid_q;
-  logic                                       row_active_q;
-  logic                                       row_commit_q;
-  logic                                       slot_col_error_q;
-  logic                                       slot_dup_error_q;
-  logic                                       shift_error_q;
-  logic                                       commit_mask_error_q;
-  logic         [     COLS-1:0][WEIGHT_W-1:0] weight_q;
-  logic                                       done_q;
-  logic         [  ERROR_W-1:0]               error_q;
+  check_state_e                                  state_q;
+  logic         [      STEP_W-1:0]               step_q;
+  row_slots_t                                    row_q;
+  row_slots_t                                    row_selected;
+  logic                                          row_valid_q;
+  logic                                          row_active_q;
+  logic                                          row_commit_q;
+  logic                                          slot_col_error_q;
+  logic                                          slot_dup_error_q;
+  logic                                          shift_error_q;
+  logic                                          commit_mask_error_q;
+  logic         [FLAG_WORDS_W-1:0]               flag_words_q;
+  logic                                          erasure_on_q;
+  logic                                          erasure_error_q;
+  logic         [        COLS-1:0][WEIGHT_W-1:0] weight_q;
+  logic                                          done_q;
+  logic         [     ERROR_W-1:0]               error_q;
 
-  logic                                       walk_last;
-  logic                                       row_load;
-  logic                                       row_col_error;
-  logic                                       row_dup_error;
-  logic                                       row_shift_error;
-  logic                                       row_mask_error;
-  logic         [     COLS-1:0][WEIGHT_W-1:0] weight_d;
-  logic                                       weight_error;
-  logic                                       geometry_error;
-  logic                                       framing_error;
-  logic                                       iter_cap_error;
-  logic                                       decode_error;
-  logic                                       sliding_error;
-  logic                                       osd_error;
-  logic         [  ERROR_W-1:0]               error_d;
-  logic         [FRAMING_W-1:0]               framing_beats;
-  logic         [FRAMING_W-1:0]               commit_beats;
-  logic         [     COLS-1:0]               commit_mask;
-  geometry_t                                  geometry;
+  logic                                          walk_last;
+  logic                                          row_load;
+  logic                                          row_col_error;
+  logic                                          row_dup_error;
+  logic                                          row_shift_error;
+  logic                                          row_mask_error;
+  logic         [        COLS-1:0][WEIGHT_W-1:0] weight_d;
+  logic                                          weight_error;
+  logic                                          geometry_error;
+  logic                                          framing_error;
+  logic                                          iter_cap_error;
+  logic                                          decode_error;
+  logic                                          sliding_error;
+  logic                                          osd_error;
+  logic                                          source_error;
+  logic         [     ERROR_W-1:0]               error_d;
+  logic         [   FRAMING_W-1:0]               framing_beats;
+  logic         [   FRAMING_W-1:0]               commit_beats;
+  logic         [        COLS-1:0]               commit_mask;
+  geometry_t                                     geometry;
 
   assign geometry    = store_check_geometry_i;
   assign commit_mask = COLS'(store_check_sliding_i.commit_mask);
@@ -206,6 +213,37 @@ module imb_commit_check
     end
   end
 
+  // Rule 10 is split over the walk to keep the product and the compare on separate paths.
+  // ROUNDS x FB is registered at step 0 and the sources are compared at the last step.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_words_q <= '0;
+      erasure_on_q <= 1'b0;
+    end else if ((state_q == CHECK_WALK) && (step_q == '0)) begin
+      flag_words_q <= FLAG_WORDS_W'(geometry.rounds)
+                      * FLAG_WORDS_W'(store_check_erasure_i.flag_beats);
+      erasure_on_q <= (store_check_erasure_i.flag_beats != '0);
+    end
+  end
+
+  always_comb begin
+    source_error = 1'b0;
+    for (int col = 0; col < NB_MAX; col++) begin
+      if ((NB_W'(col) < geometry.nb) && store_check_erasure_i.source[col].enable
+          && (FLAG_WORDS_W'(store_check_erasure_i.source[col].word) >= flag_words_q)) begin
+        source_error = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erasure_error_q <= 1'b0;
+    end else if ((state_q == CHECK_WALK) && walk_last) begin
+      erasure_error_q <= erasure_on_q && ((flag_words_q > FLAG_WORDS_W'(FW_MAX)) || source_error);
+    end
+  end
+
   // bank-wide rules
   always_comb begin
     weight_error = 1'b0;
@@ -250,6 +288,7 @@ module imb_commit_check
     error_d[CERR_DECODE] = decode_error;
     error_d[CERR_SLIDING] = sliding_error;
     error_d[CERR_OSD] = osd_error;
+    error_d[CERR_ERASURE] = erasure_error_q;
   end
 
   // verdict
