@@ -36,7 +36,7 @@ lint:
 	slang --quiet -f rtl/imb_layout.f --top imb_top
 	slang --quiet -f $(SMALL_F) --top imb_top
 
-# the register header must build cleanly and agree with the OSD fields of the register map
+# the register header must build cleanly and agree with the OSD and erasure fields of the register map
 header:
 	mkdir -p $(BUILD)
 	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -o $(BUILD)/imb_regs_check sw/imb_regs_check.c

@@ -26,6 +26,13 @@
 #define IMB_REG_STAT_OSD_RUNS       0x08Cu
 #define IMB_REG_STAT_OSD_SOLVED     0x090u
 #define IMB_REG_STAT_OSD_ACCEPTS    0x094u
+#define IMB_REG_STAT_ERASED         0x098u
+#define IMB_REG_STAT_ERASED_ACCEPTS 0x09Cu
+#define IMB_REG_STAT_LIMIT_REJECTS  0x0A0u
+
+/* erased-count histogram, bin min(count, 15) */
+#define IMB_REG_ERASED_HIST_BASE    0x0C0u
+#define IMB_REG_ERASED_HIST(bin)    (IMB_REG_ERASED_HIST_BASE + 4u * (unsigned)(bin))
 
 /* OSD histograms, served with the statistics although they sit above 0x100 */
 #define IMB_REG_OSD_CONF_HIST_BASE  0x400u
@@ -45,7 +52,9 @@
 #define IMB_REG_CFG_COMMIT_MASK     0x118u
 #define IMB_REG_CFG_OSD             0x11Cu
 #define IMB_REG_CFG_OSD_LIMITS      0x120u
+#define IMB_REG_CFG_ERASURE         0x124u
 #define IMB_REG_CFG_OUTCOME_MAP_BASE 0x140u
+#define IMB_REG_CFG_ERASURE_SOURCE_BASE 0x180u
 #define IMB_REG_CFG_SLOT_BASE       0x200u
 #define IMB_REG_CFG_LLR_BASE        0x1000u
 #define IMB_REG_CFG_SUPPORT_BASE    0x2000u
@@ -56,6 +65,9 @@
   (IMB_REG_CFG_OUTCOME_MAP_BASE + 4u * (unsigned)(row))
 #define IMB_REG_CFG_SLOT(row, slot) \
   (IMB_REG_CFG_SLOT_BASE + 4u * ((unsigned)(row) * IMB_SLOTS_PER_ROW + (unsigned)(slot)))
+#define IMB_ERASURE_SOURCES         24u
+#define IMB_REG_CFG_ERASURE_SOURCE(col) \
+  (IMB_REG_CFG_ERASURE_SOURCE_BASE + 4u * (unsigned)(col))
 
 /* four lanes of 8-bit log-likelihood per word, lane 4w+b in byte b */
 #define IMB_REG_CFG_LLR(col, lane) \
@@ -68,7 +80,7 @@
   (IMB_REG_CFG_SUPPORT_BASE + 128u * (unsigned)(col) + 8u * (unsigned)(logical) + 4u * (unsigned)(half))
 
 /* ID */
-#define IMB_ID_VALUE                0x494D4203u
+#define IMB_ID_VALUE                0x494D4204u
 
 /* CTRL */
 #define IMB_CTRL_ENABLE_SHIFT       0u
@@ -116,7 +128,7 @@
 #define IMB_IRQ_ENABLE_RESET        0x00000000u
 
 /* COMMIT_ERROR, one bit per failed rule */
-#define IMB_COMMIT_ERROR_MASK       0x000003FFu
+#define IMB_COMMIT_ERROR_MASK       0x000007FFu
 #define IMB_CERR_GEOMETRY           0x00000001u
 #define IMB_CERR_FRAMING            0x00000002u
 #define IMB_CERR_SLOT_COL           0x00000004u
@@ -127,6 +139,7 @@
 #define IMB_CERR_DECODE             0x00000080u
 #define IMB_CERR_SLIDING            0x00000100u
 #define IMB_CERR_OSD                0x00000200u
+#define IMB_CERR_ERASURE            0x00000400u
 #define IMB_COMMIT_ERROR_RESET      0x00000000u
 
 /* CFG_GEOMETRY */
@@ -207,6 +220,27 @@
 #define IMB_OSD_LIMITS_COST_LIMIT_MASK  0x1FFF0000u
 #define IMB_OSD_LIMITS_RESET            0x1FFF0000u
 
+/* CFG_ERASURE, off with FB 0. With FB > 0 a window holds ROUNDS x FB flag words,
+   at most FW_MAX, which equals NB_MAX in every build. */
+#define IMB_ERASURE_FLAG_BEATS_SHIFT 0u
+#define IMB_ERASURE_FLAG_BEATS_MASK 0x0000001Fu
+#define IMB_ERASURE_PRIOR_SHIFT     8u
+#define IMB_ERASURE_PRIOR_MASK      0x00007F00u
+#define IMB_ERASURE_LIMIT_SHIFT     16u
+#define IMB_ERASURE_LIMIT_MASK      0xFFFF0000u
+#define IMB_ERASURE_LIMIT_RESET     0xFFFFu
+#define IMB_ERASURE_RESET           0xFFFF0000u
+#define IMB_FW_MAX_FULL             24u
+#define IMB_FW_MAX_LAYOUT           24u
+#define IMB_FW_MAX_REDUCED          6u
+
+/* CFG_ERASURE_SOURCE_c, sources at or above the build's NB_MAX read 0 and ignore writes */
+#define IMB_ERASURE_SOURCE_ENABLE_SHIFT 0u
+#define IMB_ERASURE_SOURCE_ENABLE_MASK 0x00000001u
+#define IMB_ERASURE_SOURCE_WORD_SHIFT 8u
+#define IMB_ERASURE_SOURCE_WORD_MASK 0x00001F00u
+#define IMB_ERASURE_SOURCE_RESET    0x00000000u
+
 /* CFG_OUTCOME_MAP row i, bit j: correction bit j flips outcome bit i */
 #define IMB_OUTCOME_MAP_SHIFT       0u
 #define IMB_OUTCOME_MAP_MASK        0x0000FFFFu
@@ -240,6 +274,8 @@
 #define IMB_DECISION_CORRECTED_MASK   0x01FFFE0000000000ull
 #define IMB_DECISION_OSD_SHIFT        57u
 #define IMB_DECISION_OSD_MASK         0x0200000000000000ull
+#define IMB_DECISION_ERASED_SHIFT     58u
+#define IMB_DECISION_ERASED_MASK      0x0400000000000000ull
 #define IMB_DECISION_STATUS_DECODED     0u
 #define IMB_DECISION_STATUS_FRAME_ERROR 1u
 #define IMB_DECISION_STATUS_TIMEOUT     2u

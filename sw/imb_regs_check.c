@@ -41,11 +41,51 @@ _Static_assert(IMB_OSD_LIMITS_COST_LIMIT_SHIFT == 16u
                && FIELD_IS(IMB_OSD_LIMITS_COST_LIMIT_MASK, IMB_OSD_LIMITS_COST_LIMIT_SHIFT, 13), "cost limit");
 _Static_assert(IMB_OSD_LIMITS_RESET == 0x1FFF0000u, "CFG_OSD_LIMITS reset");
 
-/* rule 9, decision beat and ID */
-_Static_assert(IMB_CERR_OSD == 1u << 9 && IMB_COMMIT_ERROR_MASK == 0x3FFu, "rule 9");
+/* rule 9, decision beat */
+_Static_assert(IMB_CERR_OSD == 1u << 9, "rule 9");
 _Static_assert(IMB_DECISION_OSD_SHIFT == 57u && IMB_DECISION_OSD_MASK == 1ull << 57, "OSD bit");
 _Static_assert(IMB_STATUS_CORE_BUSY_MASK == 1u << 4, "decoder busy");
-_Static_assert(IMB_ID_VALUE == 0x494D4203u, "ID");
+
+/* erasure statistics */
+_Static_assert(IMB_REG_STAT_ERASED == 0x098u, "STAT_ERASED");
+_Static_assert(IMB_REG_STAT_ERASED_ACCEPTS == 0x09Cu, "STAT_ERASED_ACCEPTS");
+_Static_assert(IMB_REG_STAT_LIMIT_REJECTS == 0x0A0u, "STAT_LIMIT_REJECTS");
+_Static_assert(IMB_REG_ERASED_HIST(0) == 0x0C0u && IMB_REG_ERASED_HIST(15) == 0x0FCu, "ERASED_HIST");
+_Static_assert(IMB_REG_ERASED_HIST(IMB_HIST_BINS) == IMB_REG_CFG_GEOMETRY, "ERASED_HIST ends below the banks");
+
+/* CFG_ERASURE, FB held at the width of FW_MAX */
+#define FIELD_HOLDS(mask, shift, value) ((((mask) >> (shift)) & (value)) == (value))
+
+_Static_assert(IMB_REG_CFG_ERASURE == 0x124u, "CFG_ERASURE");
+_Static_assert(IMB_ERASURE_FLAG_BEATS_SHIFT == 0u
+               && FIELD_IS(IMB_ERASURE_FLAG_BEATS_MASK, IMB_ERASURE_FLAG_BEATS_SHIFT, 5), "flag beats");
+_Static_assert(IMB_ERASURE_PRIOR_SHIFT == 8u && FIELD_IS(IMB_ERASURE_PRIOR_MASK, IMB_ERASURE_PRIOR_SHIFT, 7),
+               "erasure prior");
+_Static_assert(IMB_ERASURE_LIMIT_SHIFT == 16u && FIELD_IS(IMB_ERASURE_LIMIT_MASK, IMB_ERASURE_LIMIT_SHIFT, 16),
+               "erasure limit");
+_Static_assert(IMB_ERASURE_LIMIT_RESET == 0xFFFFu
+               && IMB_ERASURE_RESET == 0xFFFF0000u
+               && IMB_ERASURE_RESET == IMB_ERASURE_LIMIT_RESET << IMB_ERASURE_LIMIT_SHIFT, "CFG_ERASURE reset");
+_Static_assert(IMB_FW_MAX_FULL == 24u && IMB_FW_MAX_LAYOUT == 24u && IMB_FW_MAX_REDUCED == 6u, "FW_MAX");
+_Static_assert(FIELD_HOLDS(IMB_ERASURE_FLAG_BEATS_MASK, IMB_ERASURE_FLAG_BEATS_SHIFT, IMB_FW_MAX_FULL),
+               "FB up to FW_MAX");
+
+/* CFG_ERASURE_SOURCE_c, one per block-column of the full build */
+_Static_assert(IMB_REG_CFG_ERASURE_SOURCE(0) == 0x180u && IMB_REG_CFG_ERASURE_SOURCE(23) == 0x1DCu,
+               "CFG_ERASURE_SOURCE");
+_Static_assert(IMB_ERASURE_SOURCES == IMB_FW_MAX_FULL, "one source per block-column");
+_Static_assert(IMB_ERASURE_SOURCE_ENABLE_SHIFT == 0u
+               && FIELD_IS(IMB_ERASURE_SOURCE_ENABLE_MASK, IMB_ERASURE_SOURCE_ENABLE_SHIFT, 1), "source enable");
+_Static_assert(IMB_ERASURE_SOURCE_WORD_SHIFT == 8u
+               && FIELD_IS(IMB_ERASURE_SOURCE_WORD_MASK, IMB_ERASURE_SOURCE_WORD_SHIFT, 5), "flag word index");
+_Static_assert(FIELD_HOLDS(IMB_ERASURE_SOURCE_WORD_MASK, IMB_ERASURE_SOURCE_WORD_SHIFT, IMB_FW_MAX_FULL - 1u),
+               "flag word index up to FW_MAX - 1");
+_Static_assert(IMB_ERASURE_SOURCE_RESET == 0u, "CFG_ERASURE_SOURCE reset");
+
+/* rule 10, erased bit and ID */
+_Static_assert(IMB_CERR_ERASURE == 1u << 10 && IMB_COMMIT_ERROR_MASK == 0x7FFu, "rule 10");
+_Static_assert(IMB_DECISION_ERASED_SHIFT == 58u && IMB_DECISION_ERASED_MASK == 1ull << 58, "erased bit");
+_Static_assert(IMB_ID_VALUE == 0x494D4204u, "ID");
 
 int main(void)
 {
