@@ -49,6 +49,9 @@ module imb_code_store_sva
   logic                         cfg_write_done;
   sliding_cfg_t                 sliding_written;
   osd_cfg_t                     osd_written;
+  erasure_cfg_t                 erasure_written;
+  logic                         source_access;
+  logic            [       4:0] source_col;
   bank_cfg_array_t              previous_cfg_q;
   bank_cfg_t                    active_cfg;
   logic            [CERR_W-1:0] rules_failed;
@@ -60,8 +63,12 @@ module imb_code_store_sva
     int weight[1 << COL_W];
     int commit_rows;
     logic mask_missing;
+    int flag_words;
+    logic word_missing;
     failed = '0;
     mask_missing = 1'b0;
+    flag_words = int'(cfg.geometry.rounds) * int'(cfg.erasure.flag_beats);
+    word_missing = 1'b0;
     commit_rows = int'(cfg.sliding.commit_rounds) * int'(cfg.geometry.beats_per_round);
     for (int col = 0; col < (1 << COL_W); col++) begin
       weight[col] = 0;
@@ -112,7 +119,29 @@ module imb_code_store_sva
     failed[CERR_OSD] = cfg.osd.enable
                        && ((cfg.osd.k == '0) || (int'(cfg.osd.k) > int'(K_MAX))
                            || (int'(cfg.osd.order) > int'(OSD_ORDER_MAX)));
+    for (int col = 0; col < NB_MAX; col++) begin
+      if ((col < int'(cfg.geometry.nb)) && cfg.erasure.source[col].enable
+          && (int'(cfg.erasure.source[col].word) >= flag_words)) begin
+        word_missing = 1'b1;
+      end
+    end
+    failed[CERR_ERASURE] = (cfg.erasure.flag_beats != '0)
+                           && ((flag_words > int'(FW_MAX)) || word_missing);
     return failed;
+  endfunction
+
+  // an enabled source of a block-column below NB names a word at or above ROUNDS x FB
+  function automatic logic source_out_of_range(bank_cfg_t cfg);
+    logic found;
+    found = 1'b0;
+    for (int col = 0; col < NB_MAX; col++) begin
+      if ((col < int'(cfg.geometry.nb)) && cfg.erasure.source[col].enable
+          && (int'(cfg.erasure.source[col].word)
+              >= int'(cfg.geometry.rounds) * int'(cfg.erasure.flag_beats))) begin
+        found = 1'b1;
+      end
+    end
+    return found;
   endfunction
 
   // J(b), plus O(b) with OSD enabled, saturating at the width of the bound
@@ -257,6 +286,21 @@ module imb_code_store_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     check_done && (check_error == '0) && shadow_cfg.osd.enable);
 
+  c_erasure_refused_alone :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done && (check_error == CERR_W'(1) << CERR_ERASURE));
+
+  c_erasure_off_accepted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done && (check_error == '0) && (shadow_cfg.erasure.flag_beats == '0)
+    && source_out_of_range(
+      shadow_cfg
+  ));
+
+  c_erasure_accepted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done && (check_error == '0) && (shadow_cfg.erasure.flag_beats != '0));
+
   // sliding-window fields of the shadow bank: read, written with strobes, copied, reset
   assign cfg_read_done = regfile_store_cfg_req_i.valid && !regfile_store_cfg_req_i.write
                          && store_regfile_cfg_rsp_o.done && !store_regfile_cfg_rsp_o.error;
@@ -389,6 +433,91 @@ module imb_code_store_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_OSD)
     && (regfile_store_cfg_req_i.strb == '1));
+
+  // erasure fields of the shadow bank: read, written with strobes, reset
+  assign source_col = regfile_store_cfg_req_i.addr[6:2];
+  assign source_access = (regfile_store_cfg_req_i.addr[APB_ADDR_W-1:7]
+                          == REG_CFG_ERASURE_SOURCE_BASE[APB_ADDR_W-1:7])
+                         && (regfile_store_cfg_req_i.addr[1:0] == 2'b00);
+
+  always_comb begin
+    erasure_written = shadow_cfg.erasure;
+    if (regfile_store_cfg_req_i.addr == REG_CFG_ERASURE) begin
+      if (regfile_store_cfg_req_i.strb[0]) begin
+        erasure_written.flag_beats = FB_W'(regfile_store_cfg_req_i.wdata[4:0]);
+      end
+      if (regfile_store_cfg_req_i.strb[1]) begin
+        erasure_written.prior = QMAG_W'(regfile_store_cfg_req_i.wdata[14:8]);
+      end
+      if (regfile_store_cfg_req_i.strb[2]) begin
+        erasure_written.limit[7:0] = regfile_store_cfg_req_i.wdata[23:16];
+      end
+      if (regfile_store_cfg_req_i.strb[3]) begin
+        erasure_written.limit[15:8] = regfile_store_cfg_req_i.wdata[31:24];
+      end
+    end
+    for (int col = 0; col < NB_MAX; col++) begin
+      if (source_access && (int'(source_col) == col)) begin
+        if (regfile_store_cfg_req_i.strb[0]) begin
+          erasure_written.source[col].enable = regfile_store_cfg_req_i.wdata[0];
+        end
+        if (regfile_store_cfg_req_i.strb[1]) begin
+          erasure_written.source[col].word = FLAG_W'(regfile_store_cfg_req_i.wdata[12:8]);
+        end
+      end
+    end
+  end
+
+  a_erasure_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_read_done && (regfile_store_cfg_req_i.addr == REG_CFG_ERASURE)
+    |-> (store_regfile_cfg_rsp_o.rdata
+         == {16'(shadow_cfg.erasure.limit), 1'b0, 7'(shadow_cfg.erasure.prior), 3'b0,
+             5'(shadow_cfg.erasure.flag_beats)}));
+
+  a_erasure_source_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_read_done && source_access
+    |-> (store_regfile_cfg_rsp_o.rdata
+         == ((int'(source_col) < int'(NB_MAX))
+             ? {19'b0, 5'(shadow_cfg.erasure.source[source_col].word), 7'b0,
+                shadow_cfg.erasure.source[source_col].enable}
+             : APB_DATA_W'(0))));
+
+  // sources 24 to 31 lie outside the map
+  a_erasure_source_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_store_cfg_req_i.valid && store_regfile_cfg_rsp_o.done && source_access
+    |-> (store_regfile_cfg_rsp_o.error
+         == ((int'(source_col) >= 24) || (regfile_store_cfg_req_i.write && busy))));
+
+  a_erasure_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && ((regfile_store_cfg_req_i.addr == REG_CFG_ERASURE) || source_access)
+    ##1 out_of_reset_q [*2]
+    |-> (shadow_cfg.erasure == $past(
+      erasure_written, 2
+  )));
+
+  a_erasure_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> (store_cfg_o[0].erasure == store_cfg_o[1].erasure)
+      && (store_cfg_o[0].erasure.flag_beats == '0) && (store_cfg_o[0].erasure.prior == '0)
+      && (store_cfg_o[0].erasure.limit == ERASURE_LIMIT_RESET)
+      && (store_cfg_o[0].erasure.source == '0));
+
+  c_erasure_written :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && (regfile_store_cfg_req_i.addr == REG_CFG_ERASURE)
+    && (regfile_store_cfg_req_i.strb == '1));
+
+  c_erasure_source_written :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && source_access && (int'(source_col) == int'(NB_MAX) - 1)
+    && (regfile_store_cfg_req_i.strb[1:0] == 2'b11));
+
+  c_erasure_source_ignored :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && source_access && (int'(source_col) >= int'(NB_MAX)));
 
   // job bound of a bank whose fields have settled
   always_ff @(posedge clk_i or negedge rst_ni) begin
