@@ -110,7 +110,7 @@ module imb_code_store
     logic [15:0] limit;
     logic        reserved_high;
     logic [6:0]  prior;
-    logic [2:0]  reserved_low;
+    logic [2:0]  bin_shift;
     logic [4:0]  flag_beats;
   } erasure_reg_t;
 
@@ -268,6 +268,7 @@ module imb_code_store
 
     erasure_reg = '0;
     erasure_reg.flag_beats = 5'(cfg.erasure.flag_beats);
+    erasure_reg.bin_shift = cfg.erasure.bin_shift;
     erasure_reg.prior = 7'(cfg.erasure.prior);
     erasure_reg.limit = 16'(cfg.erasure.limit);
 
@@ -559,6 +560,7 @@ module imb_code_store
     end
     if (write_field.erasure) begin
       shadow_cfg_written.erasure.flag_beats = FB_W'(merged.erasure.flag_beats);
+      shadow_cfg_written.erasure.bin_shift = merged.erasure.bin_shift;
       shadow_cfg_written.erasure.prior = QMAG_W'(merged.erasure.prior);
       shadow_cfg_written.erasure.limit = ERASED_W'(merged.erasure.limit);
     end

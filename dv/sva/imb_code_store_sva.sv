@@ -445,6 +445,7 @@ module imb_code_store_sva
     if (regfile_store_cfg_req_i.addr == REG_CFG_ERASURE) begin
       if (regfile_store_cfg_req_i.strb[0]) begin
         erasure_written.flag_beats = FB_W'(regfile_store_cfg_req_i.wdata[4:0]);
+        erasure_written.bin_shift = regfile_store_cfg_req_i.wdata[7:5];
       end
       if (regfile_store_cfg_req_i.strb[1]) begin
         erasure_written.prior = QMAG_W'(regfile_store_cfg_req_i.wdata[14:8]);
@@ -472,7 +473,7 @@ module imb_code_store_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cfg_read_done && (regfile_store_cfg_req_i.addr == REG_CFG_ERASURE)
     |-> (store_regfile_cfg_rsp_o.rdata
-         == {16'(shadow_cfg.erasure.limit), 1'b0, 7'(shadow_cfg.erasure.prior), 3'b0,
+         == {16'(shadow_cfg.erasure.limit), 1'b0, 7'(shadow_cfg.erasure.prior), shadow_cfg.erasure.bin_shift,
              5'(shadow_cfg.erasure.flag_beats)}));
 
   a_erasure_source_read :
@@ -502,6 +503,7 @@ module imb_code_store_sva
   a_erasure_reset :
   assert property (@(posedge clk_i) !rst_ni |-> (store_cfg_o[0].erasure == store_cfg_o[1].erasure)
       && (store_cfg_o[0].erasure.flag_beats == '0) && (store_cfg_o[0].erasure.prior == '0)
+      && (store_cfg_o[0].erasure.bin_shift == '0)
       && (store_cfg_o[0].erasure.limit == ERASURE_LIMIT_RESET)
       && (store_cfg_o[0].erasure.source == '0));
 
