@@ -44,6 +44,13 @@ OSD_COST_LIMIT = 8191
 # reported only: attempts of four rounds in windows of W = 2 or 3, against the four rounds as one window
 ONE_WINDOW_PLAN = [("toric4x6_r2", 1, 2, "toric4x6_r4"), ("toric4x6_r3", 1, 1, "toric4x6_r4")]
 
+# leakage on the window-mode points: every column erased with probability p, then in error with probability
+# one half, exact flags, erasure prior 0, limit off
+ERASURE_PRIOR = 0
+ERASURE_LIMIT = 65535
+ERASED_ERROR = 0.5
+ERASURE_SEED = 400
+
 
 def priors(code, p, p_meas, prior_max, fixed):
     """Prior table in units, the largest prior being prior_max; the fixed table rounds."""
@@ -113,6 +120,37 @@ def run_osd(code, p, frames, seed, threshold, cap=32):
     return out
 
 
+def run_erasure(code, p, frames, seed, erasure_seed, threshold, cap=32):
+    """The window-mode patterns with leaked columns added, decoded with exact flags and with the flags
+    ignored, in both formats."""
+    rng = np.random.default_rng(seed)
+    p_meas = p * MEASUREMENT_RATIO
+    errors = codes.sample_errors(code, p, p_meas, frames, rng)
+
+    # leakage draws come from their own generator, so the ordinary errors stay those of the window mode
+    leak = np.random.default_rng(erasure_seed)
+    erased = leak.random((frames, code.n)) < p
+    errors ^= (erased & (leak.random((frames, code.n)) < ERASED_ERROR)).astype(np.uint8)
+    erased = erased.reshape(frames, code.nb, code.z)
+    syndromes = code.syndrome(errors).reshape(frames, code.mb, code.z)
+    actual = code.logical_flips(errors) @ (1 << np.arange(len(code.logicals)))
+
+    out = {"erased_frames": int(erased.any(axis=(1, 2)).sum()), "erased_columns": int(erased.sum())}
+    for fixed in (True, False):
+        table = priors(code, p, p_meas, PRIOR_MAX, fixed)
+        for flags in (True, False):
+            result = decoder.decode(code.rows, code.nb, code.z, table, syndromes, code.logicals, NORM, cap,
+                                    fixed=fixed, erased=erased if flags else None, erasure_prior=ERASURE_PRIOR)
+            accepted = result.converged & (result.confidence >= threshold) & (result.erased <= ERASURE_LIMIT)
+            out[fixed, flags] = {
+                "accepted": int(accepted.sum()),
+                "failed": int((accepted & (result.correction != actual)).sum()),
+                "converged": int(result.converged.sum()),
+                "iteration_zero": int((result.converged & (result.iterations == 0)).sum()),
+            }
+    return out
+
+
 def run_sliding(code, p, frames, seed, commit_rounds, k, threshold, one_window=None, cap=32):
     """Attempts of k + 1 windows, fixed and float with the same schedule, and the fixed decoder on the
     whole attempt as one window when one_window is given."""
@@ -169,6 +207,9 @@ def point(task):
     if task[0] == "osd":
         _, name, p, frames, seed, threshold = task
         return run_osd(_CODES[name], p, frames, seed, threshold)
+    if task[0] == "erasure":
+        _, name, p, frames, seed, erasure_seed, threshold = task
+        return run_erasure(_CODES[name], p, frames, seed, erasure_seed, threshold)
     if task[0] == "sliding":
         _, name, p, frames, seed, commit_rounds, k, threshold, one_window = task
         other = _CODES[one_window] if one_window else None
@@ -205,7 +246,8 @@ def main():
     parser.add_argument("--sliding-frames", type=int, default=SLIDING_FRAMES, help="attempts per sliding rate")
     parser.add_argument("--extra", action="store_true", help="also report the two-round window code")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--modes", default="window,sliding,osd", help="window, sliding and osd, comma-separated")
+    parser.add_argument("--modes", default="window,sliding,osd,erasure",
+                        help="window, sliding, osd and erasure, comma-separated")
     args = parser.parse_args()
     modes = set(args.modes.split(","))
     frames = 2000 if args.quick else args.frames
@@ -251,15 +293,25 @@ def main():
         for name, rate_list, threshold in plan
         for index, p in enumerate(rate_list)
     ]
+    # the window-mode seeds for the ordinary errors, and a second seed per point for the leakage
+    erasure_tasks = [
+        ("erasure", name, p, frames, (args.seed, index), (args.seed, ERASURE_SEED + index), threshold)
+        for name, rate_list, threshold in PLAN
+        for index, p in enumerate(rate_list)
+    ]
     if "osd" not in modes:
         osd_tasks = []
+    if "erasure" not in modes:
+        erasure_tasks = []
     if "window" not in modes:
         main_tasks, sweep_tasks, depth_tasks = [], [], []
     if "sliding" not in modes:
         sliding_tasks, one_window_tasks = [], []
-    tasks = osd_tasks + sliding_tasks + one_window_tasks + main_tasks + sweep_tasks + depth_tasks
+    tasks = erasure_tasks + osd_tasks + sliding_tasks + one_window_tasks + main_tasks + sweep_tasks + depth_tasks
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(point, tasks, chunksize=1)
+    erasure_out = results[: len(erasure_tasks)]
+    results = results[len(erasure_tasks) :]
     osd_out = results[: len(osd_tasks)]
     results = results[len(osd_tasks) :]
     sliding_out = results[: len(sliding_tasks)]
@@ -337,6 +389,42 @@ def main():
         text += ["Frames accepted through OSD by both formats and by one only", "-" * 60, "",
                  "Failures in parentheses, fixed / float for the frames that both accept.", ""]
         text += table(("code", "p", "both", "fixed only", "float only"), split)
+
+    # erasure-aware priors, gated fixed against float with exact flags
+    rows, effect = [], []
+    for task, out in zip(erasure_tasks, erasure_out):
+        _, name, p, _, seed, erasure_seed, threshold = task
+        fixed_accept, fixed_lfr = rates(out[True, True])
+        float_accept, float_lfr = rates(out[False, True])
+        d_accept = relative(fixed_accept, float_accept)
+        d_lfr = relative(fixed_lfr, float_lfr)
+        for label, value in (("acceptance", d_accept), ("logical failure", d_lfr)):
+            if abs(value) > TOLERANCE:
+                misses.append(f"{name} erasure p={p}: {label} differs by {value:+.1%}")
+        rows.append((name, p, f"{seed} {erasure_seed}", out["erased_frames"], out["erased_columns"],
+                     fixed_accept, float_accept, f"{d_accept:+.1%}", f"{fixed_lfr:.2e} ({out[True, True]['failed']})",
+                     f"{float_lfr:.2e} ({out[False, True]['failed']})", f"{d_lfr:+.1%}"))
+        for fixed, label in ((True, "fixed"), (False, "float")):
+            on, off = out[fixed, True], out[fixed, False]
+            on_accept, on_lfr = rates(on)
+            off_accept, off_lfr = rates(off)
+            effect.append((name, p, label, off_accept, on_accept, f"{off_lfr:.2e} ({off['failed']})",
+                           f"{on_lfr:.2e} ({on['failed']})", off["iteration_zero"], on["iteration_zero"]))
+    if erasure_tasks:
+        text += ["Erasure-aware priors, fixed point against floating point", "-" * 56, "",
+                 f"The window-mode patterns ({frames} per rate) with leakage added: every data and measurement column "
+                 f"is erased with probability p, and an erased column is in error with probability {ERASED_ERROR} "
+                 f"independently of its ordinary error. Flags are exact, erasure prior {ERASURE_PRIOR}, erasure limit "
+                 f"{ERASURE_LIMIT} (off), threshold and normalization as in the window mode. The seeds column gives "
+                 "the generator seed of the ordinary errors (the window mode's) and that of the leakage. Gated like "
+                 "the window mode.", ""]
+        text += table(("code", "p", "seeds", "erased frames", "erased columns", "accepted fixed", "accepted float",
+                       "difference", "failure fixed", "failure float", "difference"), rows)
+        text += ["Erasure-aware priors against flags ignored", "-" * 42, "",
+                 "The same patterns decoded with the flags ignored (every prior from the table), reported, not gated. "
+                 "Iteration zero counts the frames decided there.", ""]
+        text += table(("code", "p", "format", "accepted ignored", "accepted flags", "failure ignored",
+                       "failure flags", "iteration zero ignored", "iteration zero flags"), effect)
 
     # sliding-window mode, gated
     rows = []
