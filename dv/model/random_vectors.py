@@ -23,6 +23,10 @@ CHAIN_MAX = 6
 SLIDING_SHARE = 0.4
 OSD_SHARE = 0.5
 K_CHOICES = (1, 2, 8, 16, 24, 31, 32)
+FW_MAX = m.FULL.nb_max
+# share of draws that keep the flag beats at 0, the release framing
+RELEASE_SHARE = 0.4
+FLAG_DENSITIES = (0.0, 0.002, 0.01, 0.01, 0.03, 0.1, 0.5, 1.0)
 
 
 @dataclass
@@ -48,6 +52,10 @@ class Draw:
     osd_order: int = 4
     osd_threshold: int = 0
     osd_cost_limit: int = m.OSD_COST_MAX
+    flag_beats: int = 0
+    erasure_prior: int = 0
+    erasure_limit: int = m.ERASED_MAX
+    source_words: list = None
 
     def geometry_word(self):
         c = self.code
@@ -68,9 +76,17 @@ class Draw:
     def osd_settings(self):
         return (self.osd_k, self.osd_order) if self.osd_enable else None
 
+    def erasure_word(self):
+        return self.flag_beats | self.erasure_prior << 8 | self.erasure_limit << 16
+
+    def sources(self):
+        """(enable, flag word) of the block-columns below NB, as the decoder model takes them."""
+        words = self.source_words or [0] * FW_MAX
+        return [(words[col] & 1, (words[col] >> 8) & 0x1F) for col in range(self.code.nb)]
+
     def shadow(self):
         return Shadow(self.geometry_word(), self.decode_word(), self.slot_words, self.sliding_word(), self.commit_mask,
-                      self.osd_word())
+                      self.osd_word(), self.erasure_word(), list(self.source_words or [0] * FW_MAX))
 
     def describe(self):
         c = self.code
@@ -87,6 +103,10 @@ class Draw:
         if self.osd_enable:
             text += (f" OSD K {self.osd_k} L {self.osd_order} accept {self.osd_accept} threshold {self.osd_threshold}"
                      f" cost limit {self.osd_cost_limit}")
+        if self.flag_beats:
+            enabled = sum(enable for enable, _ in self.sources())
+            text += (f" FB {self.flag_beats} erasure prior {self.erasure_prior} limit {self.erasure_limit}"
+                     f" sources {enabled} of {self.code.nb}")
         return text
 
 
@@ -98,6 +118,8 @@ class Shadow:
     sliding: int = 0
     commit_mask: int = 0
     osd: int = 0
+    erasure: int = m.ERASED_MAX << 16
+    source_words: list = None
 
 
 # commit rules, written from the register description rather than taken from the model
@@ -156,6 +178,12 @@ def rule_errors(shadow, build=m.FULL):
         k, order = (shadow.osd >> 8) & 0x3F, (shadow.osd >> 16) & 0x7
         if not (1 <= k <= build.k_max and order <= 4):
             error |= 1 << 9
+    flag_beats = shadow.erasure & 0x1F
+    if flag_beats:
+        words = rounds * flag_beats
+        sources = (shadow.source_words or [])[: min(nb, build.nb_max)]
+        if words > build.nb_max or any(word & 1 and (word >> 8) & 0x1F >= words for word in sources):
+            error |= 1 << 10
     return error, open_bits
 
 
@@ -166,6 +194,9 @@ def model_errors(shadow):
     block.write_config(m.REG_SLIDING, shadow.sliding)
     block.write_config(m.REG_COMMIT_MASK, shadow.commit_mask)
     block.write_config(m.REG_OSD, shadow.osd)
+    block.write_config(m.REG_ERASURE, shadow.erasure)
+    for col, word in enumerate(shadow.source_words or []):
+        block.write_config(m.REG_ERASURE_SOURCE_BASE + 4 * col, word)
     for row, words in enumerate(shadow.slot_words):
         for slot, word in enumerate(words):
             block.write_config(m.REG_SLOT_BASE + (16 * row + slot) * 4, word)
@@ -296,7 +327,49 @@ def draw_osd(rng, draw):
         draw.osd_cost_limit = int(rng.integers(1 << 13))
 
 
-def draw_code(rng, index, sliding=False):
+def draw_erasure(rng, draw, enable=None):
+    """Flag beats, sources and erasure prior within rule 10. Release draws keep FB 0, half of them
+    with random sources, prior and limit, which FB 0 leaves alone. The limit is placed by plan_jobs."""
+    code = draw.code
+    if enable is None:
+        enable = rng.random() >= RELEASE_SHARE
+    if not enable:
+        draw.source_words = [0] * FW_MAX
+        if rng.random() < 0.5:
+            draw.source_words = [int(rng.integers(2)) | int(rng.integers(32)) << 8 for _ in range(FW_MAX)]
+            draw.erasure_prior = int(rng.integers(128))
+            draw.erasure_limit = int(rng.integers(1 << 16))
+        return
+    most = FW_MAX // code.rounds
+    pick = rng.random()
+    if pick < 0.3:
+        draw.flag_beats = 1
+    elif pick < 0.5:
+        draw.flag_beats = most
+    else:
+        draw.flag_beats = int(rng.integers(1, most + 1))
+    words = code.rounds * draw.flag_beats
+    share = float(rng.choice([0.5, 0.9, 1.0]))
+    draw.source_words = []
+    for col in range(FW_MAX):
+        enabled = col < code.nb and rng.random() < share
+        if enabled:
+            draw.source_words.append(1 | int(rng.integers(words)) << 8)
+        else:
+            # disabled sources and those at or above NB hold any word index
+            draw.source_words.append(int(col >= code.nb and rng.random() < 0.5) | int(rng.integers(32)) << 8)
+    pick = rng.random()
+    if pick < 0.4:
+        draw.erasure_prior = 0
+    elif pick < 0.6:
+        draw.erasure_prior = int(rng.integers(1, 9))
+    elif pick < 0.7:
+        draw.erasure_prior = 127
+    else:
+        draw.erasure_prior = int(rng.integers(128))
+
+
+def draw_code(rng, index, sliding=False, erasure=None):
     mb = int(rng.integers(2 if sliding else 1, 9))
     z = draw_z(rng)
     nb = int(rng.integers(1, 25))
@@ -327,6 +400,7 @@ def draw_code(rng, index, sliding=False):
     if sliding:
         draw_sliding(rng, draw)
     draw_osd(rng, draw)
+    draw_erasure(rng, draw, erasure)
     error, _ = rule_errors(draw.shadow())
     assert error == 0, f"drawn code breaks commit rules {error:#x}: {draw.describe()}"
     assert model_errors(draw.shadow()) == 0
@@ -349,8 +423,8 @@ def broken_draws(rng, draw):
         return norm | cap << 8 | logicals << 16
 
     def shadow(geometry=geometry, decode=decode, rows=words, sliding=draw.sliding_word(), mask=draw.commit_mask,
-               osd=draw.osd_word()):
-        return Shadow(geometry, decode, rows, sliding, mask, osd)
+               osd=draw.osd_word(), erasure=draw.erasure_word(), sources=draw.source_words):
+        return Shadow(geometry, decode, rows, sliding, mask, osd, erasure, list(sources or [0] * FW_MAX))
 
     def first_valid(row):
         return next(i for i, w in enumerate(words[row]) if (w >> 16) & 1)
@@ -416,6 +490,19 @@ def broken_draws(rng, draw):
     else:
         cases.append(("OSD enable with K 0", shadow(osd=1 | int(rng.integers(8)) << 16)))
 
+    # rule 10
+    keep = draw.erasure_word() & ~0x1F
+    too_many = FW_MAX // c.rounds + 1
+    cases.append(("flag beats over FW_MAX", shadow(erasure=keep | int(rng.integers(too_many, 32)))))
+    if draw.flag_beats:
+        sources = list(draw.source_words)
+        col = int(rng.integers(c.nb))
+        sources[col] = 1 | int(rng.integers(c.rounds * draw.flag_beats, 32)) << 8
+        cases.append(("erasure source past the flag words", shadow(sources=sources)))
+    else:
+        sources = [1 | 31 << 8] * FW_MAX
+        cases.append(("flag beats with a source past the flag words", shadow(erasure=keep | 1, sources=sources)))
+
     out = []
     for label, case in cases:
         expected, open_bits = rule_errors(case)
@@ -438,7 +525,8 @@ class RandomSession(vectors.Session):
         self.events = {"codes": 0, "sliding_codes": 0, "attempts": 0, "middle_windows": 0, "mid_job_commits": 0,
                        "commits_with_jobs_queued": 0, "refused_commits": 0, "snapshots": 0, "reads_in_traffic": 0,
                        "tag_gaps": 0, "jobs_with_prior_-128": 0, "osd_codes": 0, "osd_sliding_codes": 0,
-                       "osd_decisions": 0, "osd_accepts": 0}
+                       "osd_decisions": 0, "osd_accepts": 0, "erasure_codes": 0, "erasure_sliding_codes": 0,
+                       "erased_decisions": 0, "erased_accepts": 0, "jobs_over_limit": 0}
         self.decided = 0
         self.draw = None
 
@@ -456,6 +544,14 @@ class RandomSession(vectors.Session):
             if self.block.read_config(addr) != word:
                 self.write(addr, word)
 
+    def write_erasure(self, erasure, source_words):
+        if self.block.read_config(m.REG_ERASURE) != erasure:
+            self.write(m.REG_ERASURE, erasure)
+        for col, word in enumerate(source_words):
+            addr = m.REG_ERASURE_SOURCE_BASE + 4 * col
+            if self.block.read_config(addr) != word:
+                self.write(addr, word)
+
     def write_shadow(self, draw):
         self.write(m.REG_GEOMETRY, draw.geometry_word())
         self.write(m.REG_DECODE, draw.decode_word())
@@ -466,6 +562,7 @@ class RandomSession(vectors.Session):
             self.write(m.REG_OSD, draw.osd_word())
         if self.block.read_config(m.REG_OSD_LIMITS) != draw.osd_limits_word():
             self.write(m.REG_OSD_LIMITS, draw.osd_limits_word())
+        self.write_erasure(draw.erasure_word(), draw.source_words)
         for i, row in enumerate(draw.outcome_map):
             if self.block.shadow.outcome_map[i] != row:
                 self.write(m.REG_OUTCOME_MAP + 4 * i, row)
@@ -494,6 +591,7 @@ class RandomSession(vectors.Session):
         self.program_sliding(shadow.sliding & 1, shadow.sliding >> 4, shadow.commit_mask)
         if self.block.read_config(m.REG_OSD) != shadow.osd:
             self.write(m.REG_OSD, shadow.osd)
+        self.write_erasure(shadow.erasure, shadow.source_words)
         self.write_slots(shadow.slot_words)
         self.commit()
         assert self.block.commit_error & ~open_bits == expected
@@ -510,23 +608,49 @@ class RandomSession(vectors.Session):
         rates[high] = self.rng.choice(ERROR_RATES, size=int(high.sum()))
         return rates
 
-    def window_syndromes(self, draw, rates):
+    def window_syndromes(self, draw, rates, erased=None):
+        """Syndromes at the given error rates, with every erased column in error at one half."""
         code = draw.code
         count = len(rates)
         errors = (self.rng.random((count, code.n)) < rates[:, None]).astype(np.int64)
+        if erased is not None:
+            errors ^= (erased.reshape(count, code.n) & (self.rng.random((count, code.n)) < 0.5)).astype(np.int64)
         return ((errors @ draw.parity.T.astype(np.int64)) & 1).reshape(count, code.mb, code.z).astype(np.uint8)
 
+    def flag_words(self, draw, rounds):
+        """Flag words of one job or attempt, FB per round, at a density drawn per job. Lanes at and
+        above Z carry random bits in some jobs, because ingest must ignore them."""
+        z = draw.code.z
+        count = rounds * draw.flag_beats
+        lanes = self.rng.random((count, z)) < float(self.rng.choice(FLAG_DENSITIES))
+        words = [m.pack_lanes(row) for row in lanes]
+        if z < 64 and self.rng.random() < 0.3:
+            words = [word | int(self.rng.integers(1 << (64 - z))) << z for word in words]
+        return words
+
+    def window_erased(self, draw, words):
+        """Erased columns (nb, z) of a window from its flag words."""
+        z = draw.code.z
+        lanes = np.array([[(word >> lane) & 1 for lane in range(z)] for word in words], dtype=bool).reshape(-1, z)
+        return m.decoder.erased_columns(lanes[None], draw.sources(), draw.code.nb, z)[0]
+
     def plan_jobs(self, draw, count):
-        """Detectors drawn from several error rates, decoded once to place the threshold. An attempt of
-        k + 1 windows takes the new rounds of each later window from a window syndrome of its own, all
-        at the attempt's error rate."""
+        """Detectors drawn from several error rates, with their flag words, decoded once to place the
+        threshold and the erasure limit. An attempt of k + 1 windows takes the new rounds of each later
+        window from a window syndrome of its own, all at the attempt's error rate."""
         code = draw.code
         supports = code.logicals[: draw.logicals]
         rates = self.error_rates(count, code.n)
         osd_bit, cost = np.zeros(count, bool), np.zeros(count, np.int64)
+        flags = [[] for _ in range(count)]
         if not draw.sliding:
-            detectors = self.window_syndromes(draw, rates)
-            result = m.decoder.decode(code.rows, code.nb, code.z, draw.priors, detectors, supports, draw.norm, draw.cap)
+            erased = None
+            if draw.flag_beats:
+                flags = [self.flag_words(draw, code.rounds) for _ in range(count)]
+                erased = np.array([self.window_erased(draw, words) for words in flags])
+            detectors = self.window_syndromes(draw, rates, erased)
+            result = m.decoder.decode(code.rows, code.nb, code.z, draw.priors, detectors, supports, draw.norm, draw.cap,
+                                      erased=erased, erasure_prior=draw.erasure_prior)
             if draw.osd_enable:
                 batch = m.decoder.post_process(code.rows, code.nb, code.z, result, detectors, supports, draw.osd_k,
                                                draw.osd_order)
@@ -535,22 +659,41 @@ class RandomSession(vectors.Session):
             step = draw.commit_rounds * code.bpr
             chains = self.rng.integers(0, CHAIN_MAX + 1, size=count)
             detectors = []
-            for k, rate in zip(chains, rates):
-                windows = self.window_syndromes(draw, np.full(k + 1, rate))
+            for index, (k, rate) in enumerate(zip(chains, rates)):
+                erased = None
+                if draw.flag_beats:
+                    flags[index] = self.flag_words(draw, code.rounds + k * draw.commit_rounds)
+                    span = draw.commit_rounds * draw.flag_beats
+                    erased = np.array([self.window_erased(draw, flags[index][j * span : j * span + code.rounds *
+                                                                              draw.flag_beats])
+                                       for j in range(k + 1)])
+                windows = self.window_syndromes(draw, np.full(k + 1, rate), erased)
                 detectors.append(np.concatenate([windows[0]] + [w[code.mb - step :] for w in windows[1:]]))
             result = m.decoder.AttemptResult(np.zeros(count, bool), np.zeros(count, int), np.zeros(count, int),
                                              np.zeros(count, np.int64), [])
+            result.erased = np.zeros(count, np.int64)
             for k in np.unique(chains):
                 chosen = np.flatnonzero(chains == k)
+                lanes = None
+                if draw.flag_beats:
+                    lanes = np.array([[[(word >> lane) & 1 for lane in range(code.z)] for word in flags[i]]
+                                      for i in chosen], dtype=bool)
                 part = m.decoder.decode_attempt(code.rows, code.nb, code.z, draw.priors, [detectors[i] for i in chosen],
                                                 supports, draw.norm, draw.cap, code.bpr, draw.commit_rounds,
-                                                draw.commit_mask, osd=draw.osd_settings())
+                                                draw.commit_mask, osd=draw.osd_settings(), flags=lanes,
+                                                flag_beats=draw.flag_beats, sources=draw.sources(),
+                                                erasure_prior=draw.erasure_prior)
                 for name in ("converged", "iterations", "confidence", "correction"):
                     getattr(result, name)[chosen] = getattr(part, name)
+                if draw.flag_beats:
+                    result.erased[chosen] = part.erased
                 if draw.osd_enable:
                     osd_bit[chosen], cost[chosen] = part.osd, part.osd_cost
         if draw.osd_enable:
             self.place_osd_limits(draw, result.confidence[osd_bit], cost[osd_bit])
+        if draw.flag_beats:
+            self.place_erasure_limit(draw, result.erased)
+            self.events["jobs_over_limit"] += int((result.erased[:-1] > draw.erasure_limit).sum())
         seen = result.confidence[result.converged]
         pick = self.rng.random()
         if len(seen) and pick < 0.7:
@@ -573,7 +716,20 @@ class RandomSession(vectors.Session):
                 outcomes.append(clean ^ (1 << int(self.rng.integers(16))))
             else:
                 outcomes.append(int(self.rng.integers(1 << 16)))
-        return detectors, outcomes
+        return list(zip(detectors, flags)), outcomes
+
+    def place_erasure_limit(self, draw, counts):
+        """Off, 0, or at or next to the erased-column count of a planned job."""
+        pick = self.rng.random()
+        if pick < 0.3:
+            draw.erasure_limit = m.ERASED_MAX
+        elif pick < 0.75 and len(counts):
+            draw.erasure_limit = int(np.clip(int(self.rng.choice(counts)) + int(self.rng.integers(-1, 2)), 0,
+                                             m.ERASED_MAX))
+        elif pick < 0.85:
+            draw.erasure_limit = 0
+        else:
+            draw.erasure_limit = int(self.rng.integers(0, 64))
 
     def place_osd_limits(self, draw, confidences, costs):
         """Threshold and cost limit at or next to a value that a frame of the draw reaches, or at the ends."""
@@ -606,24 +762,34 @@ class RandomSession(vectors.Session):
         self.counts["accepted"] += (word >> 8) & 1
         self.events["osd_decisions"] += (word >> 57) & 1
         self.events["osd_accepts"] += (word >> 57) & (word >> 8) & 1
+        self.events["erased_decisions"] += (word >> 58) & 1
+        self.events["erased_accepts"] += (word >> 58) & (word >> 8) & 1
         self.decided += 1
 
-    def send(self, detectors, outcome, first=0, count=None, tag=None):
-        """Beats first .. first + count - 1 of one job or attempt."""
+    def send(self, job, outcome, first=0, count=None, tag=None):
+        """Beats first .. first + count - 1 of one job or attempt, each round its detector beats
+        and then its flag beats."""
         draw = self.draw
         code = draw.code
+        detectors, flags = job
         tag = self.tag if tag is None else tag
         raw = m.raw_beats(detectors, code.bpr)
-        last_beat = len(raw) if count is None else first + count
+        beats = []
+        for round_number in range(len(raw) // code.bpr):
+            rows = raw[round_number * code.bpr : (round_number + 1) * code.bpr]
+            words = flags[round_number * draw.flag_beats : (round_number + 1) * draw.flag_beats]
+            beats += [(m.pack_lanes(row), round_number) for row in rows] + [(word, round_number) for word in words]
+        last_beat = len(beats) if count is None else first + count
         before = len(self.block.decisions)
         for k in range(first, last_beat):
             if k == first and self.rng.random() < 0.2:
                 self.gap(int(self.rng.integers(1, 600)))
-            last = k == len(raw) - 1
-            self.beat(m.pack_lanes(raw[k]), tag, m.round_index(k // code.bpr), last, outcome if last else 0)
+            last = k == len(beats) - 1
+            data, round_number = beats[k]
+            self.beat(data, tag, m.round_index(round_number), last, outcome if last else 0)
         for word in self.block.decisions[before:]:
             self.count(word, self.job_cap)
-        if last_beat == len(raw):
+        if last_beat == len(beats):
             if draw.sliding:
                 self.events["attempts"] += 1
                 self.events["middle_windows"] += (len(raw) - code.mb) // (draw.commit_rounds * code.bpr)
@@ -652,7 +818,9 @@ class RandomSession(vectors.Session):
             self.read(m.REG_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS)))
             self.read(int(self.rng.choice([m.REG_STAT_OSD_RUNS + 4 * int(self.rng.integers(3)),
                                            m.REG_OSD_CONF_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS)),
-                                           m.REG_OSD_COST_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS))])))
+                                           m.REG_OSD_COST_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS)),
+                                           m.REG_STAT_ERASED + 4 * int(self.rng.integers(3)),
+                                           m.REG_ERASED_HIST_BASE + 4 * int(self.rng.integers(m.HIST_BINS))])))
         elif choice == 2:
             self.read(m.REG_IRQ_STATUS, 0x3)
             self.read(m.REG_COMMIT_ERROR)
@@ -662,6 +830,8 @@ class RandomSession(vectors.Session):
             self.read(m.REG_THRESHOLD)
             self.read(m.REG_OSD)
             self.read(m.REG_OSD_LIMITS)
+            self.read(m.REG_ERASURE)
+            self.read(m.REG_ERASURE_SOURCE_BASE + 4 * int(self.rng.integers(FW_MAX)))
         elif choice == 4:
             code = self.draw.code
             column, word = int(self.rng.integers(code.nb)), int(self.rng.integers((code.z + 3) // 4))
@@ -675,6 +845,7 @@ class RandomSession(vectors.Session):
         """After a drain every counter and interrupt bit is settled, but for the overruns."""
         self.snapshot_windows()
         self.read_osd_statistics()
+        self.read_erasure_statistics()
         self.events["snapshots"] += 1
         self.read_irq()
         self.write(m.REG_IRQ_STATUS, int(self.rng.integers(64)))
@@ -693,6 +864,8 @@ class RandomSession(vectors.Session):
         self.events["sliding_codes"] += draw.sliding
         self.events["osd_codes"] += draw.osd_enable
         self.events["osd_sliding_codes"] += draw.osd_enable & draw.sliding
+        self.events["erasure_codes"] += draw.flag_beats > 0
+        self.events["erasure_sliding_codes"] += draw.flag_beats > 0 and draw.sliding
         if old is None:
             self.write_shadow(draw)
             self.commit()
@@ -705,10 +878,10 @@ class RandomSession(vectors.Session):
         style = self.rng.random()
         self.write_shadow(draw)
         if old.code.mb >= 4 and style < 0.35:
-            detectors, outcome = old.pending_job
+            job, outcome = old.pending_job
             tag = self.start_job()
             taken = int(self.rng.integers(3, old.code.mb))
-            self.send(detectors, outcome, 0, taken, tag)
+            self.send(job, outcome, 0, taken, tag)
             self.note("commit with a job open on the old bank")
             self.write(m.REG_CMD, m.CMD_COMMIT)
             self.write(m.REG_THRESHOLD, int(self.rng.integers(1 << 32)))
@@ -716,7 +889,7 @@ class RandomSession(vectors.Session):
             self.wait_switch()
             self.read(m.REG_STATUS, 0xF)
             self.gap(int(self.rng.integers(0, 200)))
-            self.send(detectors, outcome, taken, len(detectors) - taken, tag)
+            self.send(job, outcome, taken, len(job[0]) + len(job[1]) - taken, tag)
             self.events["mid_job_commits"] += 1
         elif old.code.mb >= 3 and style < 0.7:
             self.note("commit with jobs of the old bank queued, new jobs follow at once")
@@ -737,14 +910,14 @@ class RandomSession(vectors.Session):
             self.read(m.REG_ID)
 
     def run_code(self, draw, count):
-        detectors, outcomes = self.plan_jobs(draw, count + 1)
+        jobs, outcomes = self.plan_jobs(draw, count + 1)
         self.switch(draw)
-        draw.pending_job = (detectors[count], outcomes[count])
+        draw.pending_job = (jobs[count], outcomes[count])
         for index in range(count):
             if index == count - 1 and not self.block.settled:
                 self.settle()
             tag = self.start_job()
-            self.send(detectors[index], outcomes[index], tag=tag)
+            self.send(jobs[index], outcomes[index], tag=tag)
             if self.rng.random() < 0.08:
                 self.traffic_reads()
             if self.rng.random() < 0.01 and self.block.settled:
@@ -760,7 +933,9 @@ def session(seed, jobs):
     index = 0
     while s.decided < jobs:
         # every session holds window-mode jobs and sliding attempts
-        draw = draw_code(rng, index, sliding=index == 1 or (index > 1 and rng.random() < SLIDING_SHARE))
+        # the first code keeps the release framing and the second, an attempt code, has flag beats
+        sliding = index == 1 or (index > 1 and rng.random() < SLIDING_SHARE)
+        draw = draw_code(rng, index, sliding=sliding, erasure={0: False, 1: True}.get(index))
         index += 1
         count = min(jobs - s.decided, int(rng.integers(4, 40)))
         s.run_code(draw, max(1, count))
@@ -795,7 +970,9 @@ def main():
         print(f"random_{seed}: {s.decided} decided ({counts}); {events}; {time.time() - began:.1f} s", flush=True)
     print("total: " + ", ".join(f"{key.replace('_', ' ')} {value}" for key, value in totals.items()))
     missing = [key for key in CATEGORIES if totals[key] == 0]
-    missing += [key for key in ("middle_windows", "jobs_with_prior_-128", "osd_decisions", "osd_accepts")
+    missing += [key for key in ("middle_windows", "jobs_with_prior_-128", "osd_decisions", "osd_accepts",
+                                "erasure_codes", "erasure_sliding_codes", "erased_decisions", "erased_accepts",
+                                "jobs_over_limit")
                 if event_totals[key] == 0]
     if missing:
         raise SystemExit("no job of kind " + ", ".join(missing))

@@ -44,6 +44,8 @@ def test_sessions_mix_jobs_and_attempts():
     assert s.events["sliding_codes"] >= 1 and s.events["codes"] > s.events["sliding_codes"]
     assert s.events["attempts"] >= 1
     assert any(line.startswith("R 0084") for line in s.lines)
+    assert s.events["erasure_codes"] >= 1 and s.events["codes"] > s.events["erasure_codes"]
+    assert s.events["erasure_sliding_codes"] >= 1
 
 
 def test_draws_span_the_code_model(draws):
@@ -81,3 +83,59 @@ def test_osd_draws(draws):
     assert all(1 <= d.osd_k <= rv.m.FULL.k_max and d.osd_order <= 4 for d in enabled)
     assert {1, rv.m.FULL.k_max} <= {d.osd_k for d in enabled} and {0, 4} <= {d.osd_order for d in enabled}
     assert any(d.osd_k == 0 or d.osd_order > 4 for d in seen if not d.osd_enable)
+
+
+def test_erasure_draws_keep_rule_10(draws):
+    seen = draws[0]
+    flagged = [d for d in seen if d.flag_beats]
+    release = [d for d in seen if not d.flag_beats]
+    assert 0.25 < len(release) / len(seen) < 0.55
+    assert any(d.sliding for d in flagged) and any(not d.sliding for d in flagged)
+    for draw in flagged:
+        words = draw.code.rounds * draw.flag_beats
+        assert 1 <= words <= rv.FW_MAX
+        assert all(word < words for enable, word in draw.sources() if enable)
+        assert 0 <= draw.erasure_prior <= 127
+    assert any(d.code.rounds * d.flag_beats == rv.FW_MAX for d in flagged)
+    assert any(d.flag_beats == 1 for d in flagged)
+    assert {0, 127} <= {d.erasure_prior for d in flagged}
+
+    # sources the rule leaves alone: disabled ones and those at or above NB
+    assert any(word & 1 and (word >> 8) & 0x1F >= d.code.rounds * d.flag_beats
+               for d in flagged for word in d.source_words[d.code.nb :])
+    assert any(any(d.source_words) for d in release)
+
+
+def test_rule_10_cases_are_refused(draws):
+    found = set()
+    seen, rng = draws
+    for draw in seen[:40]:
+        for label, shadow, expected, open_bits in rv.broken_draws(rng, draw):
+            if "flag" in label:
+                assert expected >> 10 & 1
+                found.add(label)
+    assert {"flag beats over FW_MAX", "erasure source past the flag words",
+            "flag beats with a source past the flag words"} <= found
+
+
+def test_flag_beats_follow_each_round():
+    rng = np.random.default_rng(3)
+    s = rv.RandomSession("flags", rng)
+    draw = next(d for d in (rv.draw_code(rng, i, sliding=i % 2 == 1) for i in range(40))
+                if d.flag_beats and d.code.bpr > 1 and not d.sliding)
+    jobs, outcomes = s.plan_jobs(draw, 4)
+    s.switch(draw)
+    detectors, flags = jobs[0]
+    assert len(flags) == draw.code.rounds * draw.flag_beats
+    first = len(s.lines)
+    s.send(jobs[0], outcomes[0], tag=s.start_job())
+    beats = [line for line in s.lines[first:] if line.startswith("B ")]
+    span = draw.code.bpr + draw.flag_beats
+    assert len(beats) == draw.code.rounds * span
+    for k, line in enumerate(beats):
+        data, tuser = int(line.split()[1], 16), int(line.split()[2], 16)
+        assert (tuser >> 8) & 7 == rv.m.round_index(k // span)
+        if k % span >= draw.code.bpr:
+            assert data == flags[(k // span) * draw.flag_beats + k % span - draw.code.bpr] & ((1 << 64) - 1)
+    assert beats[-1].endswith(" 1") and not any(line.endswith(" 1") for line in beats[:-1])
+
