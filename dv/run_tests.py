@@ -137,6 +137,15 @@ def read_known_issues(path):
     return known
 
 
+# a session that checks register widths of the reduced build says so in a note, and the simulator then runs it on
+# that build instead of the full one
+REDUCED_ONLY_NOTE = "# reduced build only"
+
+
+def reduced_only(path):
+    return REDUCED_ONLY_NOTE in path.read_text().splitlines()[:4]
+
+
 def vector_size(path):
     """The build a vector file needs, from the geometry and table writes in it."""
     for line in path.read_text().splitlines():
@@ -413,7 +422,9 @@ def main():
             print("0 passed, 1 failed")
             return 1
         for path in files:
-            tests.append(Test("replay_" + path.stem, vector_size(path), [f"+VECTORS={path}"], "replay"))
+            test = Test("replay_" + path.stem, vector_size(path), [f"+VECTORS={path}"], "replay")
+            test.reduced_only = reduced_only(path)
+            tests.append(test)
     if args.random_vectors:
         chosen = random_tests(args.random_vectors)
         if not chosen:
@@ -474,7 +485,8 @@ def main():
                 if test.unit:
                     runs.append(("sim", "full", test, write_unit_filelist(build, test)))
                 else:
-                    runs.append(("sim", sim_size, test, write_sim_filelist(build, sim_size, args.filelist)))
+                    size = "small" if getattr(test, "reduced_only", False) and not args.netlist else sim_size
+                    runs.append(("sim", size, test, write_sim_filelist(build, size, args.filelist)))
 
     if not runs and not failures_to_build:
         print("no test to run")

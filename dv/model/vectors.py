@@ -2287,6 +2287,7 @@ def test_erasure_framing(rng):
 
 def test_erasure_small(rng):
     s = start("erasure_small", m.SMALL)
+    s.note("reduced build only")
     code = space_time_small()
     priors = rng.integers(4, 12, size=(code.nb, code.z))
     flag_beats = 2

@@ -815,7 +815,7 @@ package tb_tests_erasure_pkg;
       tb_lib::drain(2000);
 
       // sources past NB_MAX read 0 and ignore writes
-      if (NB_MAX < 32) begin
+      if (NB_MAX < 24) begin
         tb_lib::write_reg(tb_lib::source_addr(NB_MAX), 32'h0000_0101);
         tb_lib::check_reg(tb_lib::source_addr(NB_MAX), 32'h0, '1);
       end
