@@ -28,6 +28,7 @@ module imb_ingest
     output logic                            ingest_core_desc_valid_o,
     input  logic                            core_ingest_desc_ready_i,
     output window_syndrome_t [ WINDOWS-1:0] ingest_core_syndrome_o,
+    output flag_words_t      [ WINDOWS-1:0] ingest_core_flags_o,
     input  window_event_t                   core_ingest_release_i,
     input  carry_write_t                    core_ingest_carry_i,
 
@@ -39,6 +40,7 @@ module imb_ingest
   localparam int unsigned DESC_W = $bits(job_desc_t);
   localparam int unsigned GATE_W = CYCLES_W + 1;
   localparam int unsigned DESC_COUNT_W = $clog2(WINDOWS + 1);
+  localparam int unsigned WORDS_W = MB_W + FB_W;
 
   typedef enum logic [1:0] {
     FRAME_IDLE = 2'd0,
@@ -61,6 +63,9 @@ module imb_ingest
   typedef struct packed {
     logic [ROW_W-1:0] beat;
     logic [ROW_W-1:0] position;
+    logic [FLAG_W-1:0] word;
+    logic [FLAG_W-1:0] flag;
+    logic flag_phase;
     logic [ROUND_W-1:0] round;
     logic first_round;
   } frame_count_t;
@@ -70,6 +75,9 @@ module imb_ingest
   localparam frame_count_t FRAME_COUNT_START = '{
       beat: '0,
       position: '0,
+      word: '0,
+      flag: '0,
+      flag_phase: 1'b0,
       round: '0,
       first_round: 1'b1
   };
@@ -125,6 +133,21 @@ module imb_ingest
   logic                                            beat_final;
   logic                                            beat_closes;
   logic                                            beat_good;
+  logic                                            beat_flag;
+  logic                                            beat_zero;
+  logic             [      FLAG_W-1:0]             beat_word;
+  logic             [       BANKS-1:0]             bank_flagged_q;
+  logic             [       BANKS-1:0][FLAG_W-1:0] bank_flag_last_q;
+  logic             [       BANKS-1:0][FLAG_W-1:0] bank_word_last_q;
+  logic             [       BANKS-1:0][FLAG_W-1:0] bank_word_restart_q;
+  logic             [       BANKS-1:0][FLAG_W-1:0] bank_word_commit_q;
+  logic                                            beat_flagged;
+  logic             [      FLAG_W-1:0]             beat_flag_last;
+  logic             [      FLAG_W-1:0]             beat_word_last;
+  logic             [      FLAG_W-1:0]             beat_word_restart;
+  logic             [      FLAG_W-1:0]             beat_word_commit;
+  logic                                            flag_last;
+  logic                                            round_last;
   logic                                            beat_middle;
   logic                                            beat_needs_window;
   logic                                            window_wait;
@@ -143,6 +166,7 @@ module imb_ingest
   logic                                            rule_b;
   logic                                            take_open;
   logic                                            take_beat;
+  logic                                            copy_wait;
   logic                                            drop_beat;
   logic                                            beat_accept;
   logic                                            middle_fire;
@@ -157,6 +181,16 @@ module imb_ingest
   logic                                            desc_push_ready;
   logic             [DESC_COUNT_W-1:0]             desc_count;
   logic                                            desc_full;
+
+  flag_words_t      [     WINDOWS-1:0]             flags_q;
+  lane_mask_t       [   2**FLAG_W-1:0]             copy_source_padded;
+  lane_mask_t                                      copy_data;
+  logic             [      FLAG_W-1:0]             copy_remaining_q;
+  logic             [      FLAG_W-1:0]             copy_read_q;
+  logic             [      FLAG_W-1:0]             copy_write_q;
+  logic                                            copy_window_q;
+  logic                                            copy_active;
+  logic                                            copy_en;
 
   // input slice
   assign port_slice_beat.last  = s_axis_tlast_i;
@@ -192,8 +226,10 @@ module imb_ingest
   // and it becomes active many cycles after its last write, so the copy of a bank
   // in use always matches its fields and job time.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_geometry
-    lane_mask_t            bank_lanes;
-    logic       [MB_W-1:0] bank_commit_rows;
+    lane_mask_t               bank_lanes;
+    logic       [   MB_W-1:0] bank_commit_rows;
+    logic       [WORDS_W-1:0] bank_words;
+    logic       [WORDS_W-1:0] bank_commit_words;
 
     for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_lane
       assign bank_lanes[lane] = (Z_W'(lane) < store_cfg_i[bank].geometry.z);
@@ -201,6 +237,11 @@ module imb_ingest
 
     assign bank_commit_rows = MB_W'(store_cfg_i[bank].sliding.commit_rounds
                                     * store_cfg_i[bank].geometry.beats_per_round);
+
+    assign bank_words = WORDS_W'(store_cfg_i[bank].geometry.rounds)
+                        * WORDS_W'(store_cfg_i[bank].erasure.flag_beats);
+    assign bank_commit_words = WORDS_W'(store_cfg_i[bank].sliding.commit_rounds)
+                               * WORDS_W'(store_cfg_i[bank].erasure.flag_beats);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -210,6 +251,11 @@ module imb_ingest
         bank_sliding_q[bank] <= 1'b0;
         bank_restart_q[bank] <= '0;
         bank_room_q[bank] <= '0;
+        bank_flagged_q[bank] <= 1'b0;
+        bank_flag_last_q[bank] <= '0;
+        bank_word_last_q[bank] <= '0;
+        bank_word_restart_q[bank] <= '0;
+        bank_word_commit_q[bank] <= '0;
       end else begin
         bank_lanes_q[bank] <= bank_lanes;
         bank_mb_last_q[bank] <= store_cfg_i[bank].geometry.mb - MB_W'(1);
@@ -218,6 +264,11 @@ module imb_ingest
         bank_restart_q[bank] <= ROW_W'(store_cfg_i[bank].geometry.mb - bank_commit_rows);
         bank_room_q[bank] <=
             GATE_W'(store_cfg_i[bank].deadline) - GATE_W'(store_job_cycles_i[bank]);
+        bank_flagged_q[bank] <= (store_cfg_i[bank].erasure.flag_beats != '0);
+        bank_flag_last_q[bank] <= FLAG_W'(store_cfg_i[bank].erasure.flag_beats - FB_W'(1));
+        bank_word_last_q[bank] <= FLAG_W'(bank_words - WORDS_W'(1));
+        bank_word_restart_q[bank] <= FLAG_W'(bank_words - bank_commit_words);
+        bank_word_commit_q[bank] <= FLAG_W'(bank_commit_words);
       end
     end
   end
@@ -228,6 +279,11 @@ module imb_ingest
   assign beat_sliding = bank_sliding_q[beat_bank];
   assign beat_restart = bank_restart_q[beat_bank];
   assign beat_room = bank_room_q[beat_bank];
+  assign beat_flagged = bank_flagged_q[beat_bank];
+  assign beat_flag_last = bank_flag_last_q[beat_bank];
+  assign beat_word_last = bank_word_last_q[beat_bank];
+  assign beat_word_restart = bank_word_restart_q[beat_bank];
+  assign beat_word_commit = bank_word_commit_q[beat_bank];
 
   // detector formation
   assign beat_raw = slice_ingest_beat.lanes & beat_lanes;
@@ -241,11 +297,19 @@ module imb_ingest
 
   assign beat_detector = count_beat.first_round ? beat_raw : (beat_raw ^ raw_padded[count_beat.position]);
   assign beat_detector_zero = (beat_detector == '0);
+  assign beat_zero = beat_flag || beat_detector_zero;
 
   // position in the window
+  // With flag beats a round ends on its last flag beat, and the window on the
+  // last flag word, so a detector beat never ends a flagged window.
   assign beat_row = count_beat.beat;
-  assign beat_final = (MB_W'(beat_row) == beat_mb_last);
+  assign beat_word = count_beat.word;
+  assign beat_flag = count_beat.flag_phase;
+  assign beat_final = beat_flagged ? (beat_flag && (beat_word == beat_word_last))
+                                   : (MB_W'(beat_row) == beat_mb_last);
   assign position_last = (MB_W'(count_beat.position) == beat_bpr_last);
+  assign flag_last = (count_beat.flag == beat_flag_last);
+  assign round_last = beat_flag ? flag_last : (position_last && !beat_flagged);
   assign beat_middle = frame_open && beat_sliding && beat_final && !slice_ingest_last;
   assign beat_closes = slice_ingest_last || (beat_final && !beat_middle);
   assign beat_good = slice_ingest_last && beat_final;
@@ -257,6 +321,12 @@ module imb_ingest
   assign beat_needs_window = frame_open && beat_sliding && beat_final
                              && (!slice_ingest_last || later_window_q);
   assign window_wait = beat_needs_window && window_busy_q[next_window_q];
+
+  // wait for the flag copy
+  // A beat that hands the window to the decoder waits until the retained flag
+  // words are in place. Under the arrival rule of sliding mode the copy is long
+  // finished by then, so this only holds a stream that breaks the rule.
+  assign copy_wait = copy_active && (beat_middle || beat_good);
 
   // admission gate for a job's last beat
   // An idle core always admits, so a deadline below the job bound yields
@@ -292,7 +362,7 @@ module imb_ingest
                          && (!beat_closes || gate_open);
   assign start_fire = beat_present && !flush && start_candidate && start_allowed;
   assign take_open = beat_present && !flush && frame_open && !rule_a && !rule_b
-                     && (!beat_closes || gate_open) && !window_wait;
+                     && (!beat_closes || gate_open) && !window_wait && !copy_wait;
   assign take_beat = start_fire || take_open;
   assign drop_beat = beat_present && !flush
                      && ((frame_open && rule_b) || (!frame_open && !start_candidate));
@@ -334,15 +404,30 @@ module imb_ingest
   // beat counters
   always_comb begin
     count_d = count_beat;
-    count_d.beat = beat_middle ? beat_restart : count_beat.beat + ROW_W'(1);
-    if (position_last) begin
+    if (beat_middle) begin
+      count_d.beat = beat_restart;
+      count_d.word = beat_word_restart;
+    end else if (beat_flag) begin
+      count_d.word = count_beat.word + FLAG_W'(1);
+    end else begin
+      count_d.beat = count_beat.beat + ROW_W'(1);
+    end
+
+    if (round_last) begin
       count_d.position = '0;
+      count_d.flag = '0;
+      count_d.flag_phase = 1'b0;
       count_d.round = count_beat.round + ROUND_W'(1);
       // index 0 marks the first round of an attempt only, so 7 is followed by 1
       if (count_beat.round == ROUND_LAST) begin
         count_d.round = ROUND_W'(1);
       end
       count_d.first_round = 1'b0;
+    end else if (beat_flag) begin
+      count_d.flag = count_beat.flag + FLAG_W'(1);
+    end else if (position_last) begin
+      count_d.position = '0;
+      count_d.flag_phase = 1'b1;
     end else begin
       count_d.position = count_beat.position + ROW_W'(1);
     end
@@ -395,7 +480,7 @@ module imb_ingest
   end
 
   // zero flags
-  assign job_zero_d = (start_fire || job_zero_q) && beat_detector_zero;
+  assign job_zero_d = (start_fire || job_zero_q) && beat_zero;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -451,7 +536,8 @@ module imb_ingest
       logic       row_carry;
       lane_mask_t row_data;
 
-      assign row_take  = take_beat && (take_window == WIN_W'(window)) && (beat_row == ROW_W'(row));
+      assign row_take  = take_beat && !beat_flag && (take_window == WIN_W'(window))
+                         && (beat_row == ROW_W'(row));
       assign row_carry = window_carry && (core_ingest_carry_i.row == ROW_W'(row));
       assign row_data  = row_take ? beat_detector : (row_carry ? core_ingest_carry_i.data : '0);
 
@@ -469,8 +555,68 @@ module imb_ingest
 
   // previous round, raw
   always_ff @(posedge clk_i) begin
-    if (take_beat) begin
+    if (take_beat && !beat_flag) begin
       raw_q[count_beat.position] <= beat_raw;
+    end
+  end
+
+  // flag words
+  // Flag beats and the copy write disjoint words of the buffer being filled, the
+  // copy below word (W-C)*FB and the new rounds from there up.
+  for (genvar window = 0; window < WINDOWS; window++) begin : g_flag_window
+    for (genvar word = 0; word < FW_MAX; word++) begin : g_word
+      logic word_take;
+      logic word_copy;
+
+      assign word_take = take_beat && beat_flag && (take_window == WIN_W'(window))
+                         && (beat_word == FLAG_W'(word));
+      assign word_copy = copy_active && (copy_window_q == WIN_W'(window))
+                         && (copy_write_q == FLAG_W'(word));
+
+      always_ff @(posedge clk_i) begin
+        if (word_take || word_copy) begin
+          flags_q[window][word] <= word_take ? slice_ingest_beat.lanes : copy_data;
+        end
+      end
+    end
+  end
+
+  assign ingest_core_flags_o = flags_q;
+
+  // retained flag words of a sliding window
+  // The copy starts when the beat that ends a middle window is taken and moves
+  // one word a cycle from the finished buffer into the next one. A frame-error
+  // close stops it, because that window is never decoded.
+  always_comb begin
+    copy_source_padded = '0;
+    for (int word = 0; word < FW_MAX; word++) begin
+      copy_source_padded[word] = flags_q[!copy_window_q][word];
+    end
+  end
+
+  assign copy_data = copy_source_padded[copy_read_q];
+  assign copy_active = (copy_remaining_q != '0);
+  assign copy_en = middle_fire || close_valid || copy_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_remaining_q <= '0;
+      copy_read_q <= '0;
+      copy_write_q <= '0;
+      copy_window_q <= 1'b0;
+    end else if (copy_en) begin
+      if (middle_fire) begin
+        copy_remaining_q <= beat_word_restart;
+        copy_read_q <= beat_word_commit;
+        copy_write_q <= '0;
+        copy_window_q <= next_window_q;
+      end else if (close_valid) begin
+        copy_remaining_q <= '0;
+      end else begin
+        copy_remaining_q <= copy_remaining_q - FLAG_W'(1);
+        copy_read_q <= copy_read_q + FLAG_W'(1);
+        copy_write_q <= copy_write_q + FLAG_W'(1);
+      end
     end
   end
 

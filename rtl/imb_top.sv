@@ -165,6 +165,7 @@ module imb_top
       .ingest_core_desc_valid_o(ingest_core_desc_valid),
       .core_ingest_desc_ready_i(core_ingest_desc_ready),
       .ingest_core_syndrome_o  (ingest_core_syndrome),
+      .ingest_core_flags_o     (ingest_core_flags),
       .core_ingest_release_i   (core_ingest_release),
       .core_ingest_carry_i     (core_ingest_carry),
       .ingest_decision_close_o (ingest_decision_close),
