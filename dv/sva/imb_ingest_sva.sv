@@ -14,6 +14,7 @@ module imb_ingest_sva
     input logic                           ingest_core_desc_valid_o,
     input logic                           core_ingest_desc_ready_i,
     input window_syndrome_t [WINDOWS-1:0] ingest_core_syndrome_o,
+    input flag_words_t      [WINDOWS-1:0] ingest_core_flags_o,
     input window_event_t                  core_ingest_release_i,
     input carry_write_t                   core_ingest_carry_i,
     input close_event_t                   ingest_decision_close_o,
@@ -39,7 +40,18 @@ module imb_ingest_sva
     input logic                                    beat_sliding,
     input logic       [   ROW_W-1:0]               beat_restart,
     input logic       [CYCLES_W-1:0]               core_ingest_remaining_i,
-    input logic       [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i
+    input logic       [   BANKS-1:0][CYCLES_W-1:0] store_job_cycles_i,
+    input logic                                    beat_flag,
+    input logic       [  FLAG_W-1:0]               beat_word,
+    input logic                                    beat_flagged,
+    input logic       [  FLAG_W-1:0]               beat_flag_last,
+    input logic       [  FLAG_W-1:0]               beat_word_last,
+    input logic       [  FLAG_W-1:0]               beat_word_restart,
+    input logic       [  FLAG_W-1:0]               beat_word_commit,
+    input logic                                    copy_active,
+    input logic                                    copy_window_q,
+    input logic       [  FLAG_W-1:0]               copy_write_q,
+    input lane_mask_t                              copy_data
 );
 
   localparam logic [ROUND_W-1:0] ROUND_LAST = '1;
@@ -71,6 +83,9 @@ module imb_ingest_sva
   logic       [ MB_W*2-1:0] carry_commit_rows;
   logic                     middle_released_q;
   logic                     overrun_window_q;
+  logic       [ MB_W+FB_W-1:0] beat_words;
+  logic       [ MB_W+FB_W-1:0] beat_commit_words;
+  logic       [ MB_W+FB_W-1:0] close_words;
 
   assign beat_taken = slice_ingest_valid && ingest_slice_ready;
   assign beat_tag = slice_ingest_user[TAG_W-1:0];
@@ -254,7 +269,7 @@ module imb_ingest_sva
 
   // carry writes
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_ingest_carry_i.valid && take_beat && (core_ingest_carry_i.window == take_window)
+    core_ingest_carry_i.valid && take_beat && !beat_flag && (core_ingest_carry_i.window == take_window)
     |-> (core_ingest_carry_i.row != beat_row))
   else $error("carry and a beat write the same block-row");
 
@@ -296,6 +311,11 @@ module imb_ingest_sva
         ingest_core_syndrome_o[window]
     ))
     else $error("window written while the core owns it");
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni) handed_q[window] |=> $stable(
+        ingest_core_flags_o[window]
+    ))
+    else $error("flag words written while the core owns them");
   end
 
   // descriptor hand-off
@@ -356,6 +376,53 @@ module imb_ingest_sva
          == (MB_W * 2)'(store_cfg_i[beat_bank].geometry.mb)))
   else $error("registered restart row of the beat bank is stale");
 
+  assign beat_words = (MB_W + FB_W)'(store_cfg_i[beat_bank].geometry.rounds)
+                      * (MB_W + FB_W)'(store_cfg_i[beat_bank].erasure.flag_beats);
+  assign beat_commit_words = (MB_W + FB_W)'(store_cfg_i[beat_bank].sliding.commit_rounds)
+                             * (MB_W + FB_W)'(store_cfg_i[beat_bank].erasure.flag_beats);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_ingest_valid && beat_flagged
+    |-> (FB_W'(beat_flag_last) + FB_W'(1) == store_cfg_i[beat_bank].erasure.flag_beats)
+        && ((MB_W + FB_W)'(beat_word_last) + (MB_W + FB_W)'(1) == beat_words))
+  else $error("registered flag framing of the beat bank is stale");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_ingest_valid
+    |-> beat_flagged == (store_cfg_i[beat_bank].erasure.flag_beats != '0))
+  else $error("registered flag enable of the beat bank is stale");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    slice_ingest_valid && beat_flagged && beat_sliding
+    |-> ((MB_W + FB_W)'(beat_word_commit) == beat_commit_words)
+        && ((MB_W + FB_W)'(beat_word_restart) + beat_commit_words == beat_words))
+  else $error("registered flag copy range of the beat bank is stale");
+
+  // flag beats
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_flag |-> job_open_q && beat_flagged)
+  else $error("flag beat outside a flagged job");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_beat && beat_flag |-> (beat_word <= beat_word_last))
+  else $error("flag word past the window's words");
+
+  // flag copy of a sliding window
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_active |-> job_open_q)
+  else $error("flag copy outside an open attempt");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    desc_push && !close_desc.frame_error |-> !(copy_active && (copy_window_q == close_desc.window)))
+  else $error("window handed over before its flag copy ended");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    copy_active && take_beat && beat_flag && (take_window == copy_window_q)
+    |-> (beat_word != copy_write_q))
+  else $error("flag copy and a flag beat write the same word");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    copy_active && take_beat && beat_flag |-> (take_window == copy_window_q))
+  else $error("flag beat into the source buffer of a copy");
+
   // admission rule of a job's last beat
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     slice_ingest_valid
@@ -387,6 +454,17 @@ module imb_ingest_sva
 
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     ingest_store_bind_o.valid && ingest_decision_close_o.valid);
+
+  // flag cases seen
+  assign close_words = (MB_W + FB_W)'(store_cfg_i[close_desc.bank].geometry.rounds)
+                       * (MB_W + FB_W)'(store_cfg_i[close_desc.bank].erasure.flag_beats);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    ingest_decision_close_o.valid && !ingest_event_o.frame_error
+    && (store_cfg_i[close_desc.bank].erasure.flag_beats != '0)
+    && (close_words == (MB_W + FB_W)'(FW_MAX)));
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) copy_active && (copy_data != '0));
 
   // sliding-window cases seen
   cover property (@(posedge clk_i) disable iff (!rst_ni) middle_push);
