@@ -111,7 +111,7 @@ module imb_ingest
   logic                                            carry_data_zero;
   logic                                            take_carry_zero;
   window_syndrome_t [     WINDOWS-1:0]             window_q;
-  lane_mask_t                                      raw_q              [MB_MAX];
+  lane_mask_t                                      raw_q               [MB_MAX];
   lane_mask_t       [    2**ROW_W-1:0]             raw_padded;
 
   beat_user_t                                      beat_user;
@@ -426,7 +426,7 @@ module imb_ingest
     end else if (beat_flag) begin
       count_d.flag = count_beat.flag + FLAG_W'(1);
     end else if (position_last) begin
-      count_d.position = '0;
+      count_d.position   = '0;
       count_d.flag_phase = 1'b1;
     end else begin
       count_d.position = count_beat.position + ROW_W'(1);
@@ -539,7 +539,7 @@ module imb_ingest
       assign row_take  = take_beat && !beat_flag && (take_window == WIN_W'(window))
                          && (beat_row == ROW_W'(row));
       assign row_carry = window_carry && (core_ingest_carry_i.row == ROW_W'(row));
-      assign row_data  = row_take ? beat_detector : (row_carry ? core_ingest_carry_i.data : '0);
+      assign row_data = row_take ? beat_detector : (row_carry ? core_ingest_carry_i.data : '0);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
