@@ -300,8 +300,8 @@ module imb_ingest
   assign beat_zero = beat_flag || beat_detector_zero;
 
   // position in the window
-  // With flag beats a round ends on its last flag beat, and the window on the
-  // last flag word, so a detector beat never ends a flagged window.
+  // In a bank with flag beats a round ends on its last flag beat and a window on
+  // its last flag word. Detector beats of such a bank never end a window.
   assign beat_row = count_beat.beat;
   assign beat_word = count_beat.word;
   assign beat_flag = count_beat.flag_phase;
@@ -561,8 +561,8 @@ module imb_ingest
   end
 
   // flag words
-  // Flag beats and the copy write disjoint words of the buffer being filled, the
-  // copy below word (W-C)*FB and the new rounds from there up.
+  // The copy writes the words below (W-C)*FB of the buffer being filled, and flag
+  // beats of the new rounds write the words from there up.
   for (genvar window = 0; window < WINDOWS; window++) begin : g_flag_window
     for (genvar word = 0; word < FW_MAX; word++) begin : g_word
       logic word_take;
