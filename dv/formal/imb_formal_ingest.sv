@@ -1,6 +1,8 @@
 module imb_formal_ingest
   import imb_pkg::*;
-(
+#(
+    parameter bit FLAGS = 1'b0
+) (
     input logic                                      clk_i,
     input logic                                      s_axis_tvalid_i,
     input logic            [      AXIS_DATA_W-1:0]   s_axis_tdata_i,
@@ -21,6 +23,8 @@ module imb_formal_ingest
   localparam int unsigned CARRY_COUNT_W = MB_W;
 
   // framing fields of the commit rules; slots and tables are not read by ingest
+  // Banks with flag beats are allowed with FLAGS only, because they take the
+  // proof from about a minute to a quarter of an hour.
   function automatic logic bank_valid(bank_cfg_t cfg);
     logic ok;
     ok = (cfg.geometry.mb >= MB_W'(1)) && (cfg.geometry.mb <= MB_W'(MB_MAX))
@@ -28,6 +32,11 @@ module imb_formal_ingest
          && (cfg.geometry.rounds >= MB_W'(1)) && (cfg.geometry.beats_per_round >= MB_W'(1))
          && ((int'(cfg.geometry.rounds) * int'(cfg.geometry.beats_per_round))
              == int'(cfg.geometry.mb));
+    if (FLAGS) begin
+      ok = ok && ((int'(cfg.geometry.rounds) * int'(cfg.erasure.flag_beats)) <= FW_MAX);
+    end else begin
+      ok = ok && (cfg.erasure.flag_beats == '0);
+    end
     if (cfg.sliding.enable) begin
       ok = ok && (cfg.geometry.rounds >= MB_W'(2)) && (cfg.sliding.commit_rounds >= MB_W'(1))
            && (cfg.sliding.commit_rounds < cfg.geometry.rounds);

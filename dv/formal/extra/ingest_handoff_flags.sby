@@ -1,0 +1,21 @@
+[tasks]
+prove
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -DIMB_SMALL -G FLAGS=1 imb_pkg.sv imb_fifo.sv imb_ingest_slice.sv imb_ingest.sv imb_formal_ingest.sv --top imb_formal_ingest
+prep -top imb_formal_ingest
+# a counterexample trace cannot name bits of the raw round memory until it is mapped to flops
+memory_map
+
+[files]
+rtl/imb_pkg.sv
+rtl/imb_fifo.sv
+rtl/imb_ingest_slice.sv
+rtl/imb_ingest.sv
+dv/formal/imb_formal_ingest.sv
