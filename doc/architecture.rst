@@ -449,6 +449,77 @@ Cycle 0 is the cycle of the start. Q = ceil(K / 8).
    * - O(b) = 16 + NB + K + 2 Q
      - result presented to the core
 
+Erasure-aware priors
+--------------------
+
+The erasure-aware priors add flag words beside the window buffers in ingest, a prior merge and an erased-column count
+in the decoder's initialization, a sum in the attempt accumulator, and a limit, a bit and statistics in the decision
+path. With FB = 0 none of them changes a cycle or a value of the release.
+
+Flag words
+~~~~~~~~~~
+
+With flag beats enabled (FB > 0) the ingest frame counter runs a detector phase of BPR beats and then a flag phase of
+FB beats in every round. Detector beats advance the block-row counter and are written to the syndrome buffer as
+before. Flag beats advance a flag word counter instead and write their lanes into that word of the window buffer being
+filled, and they leave the previous-round store and the zero-syndrome flag alone. A flagged window ends on its last
+flag word, ROUNDS x FB - 1, which takes the place of block-row MB - 1 in the framing rules. The flag framing values of
+each bank (FB - 1, ROUNDS x FB - 1, (W - C) x FB and C x FB) are registered next to its geometry, so the beat path
+sees only a select by the bank. The flag words of both window buffers (2 x 24 x 64 bits at full size) are flops with
+write enables and no reset, and both buffers go to the decoder, which reads only words that the job has written,
+because rule 10 keeps every enabled source below ROUNDS x FB.
+
+In sliding mode the words of the retained rounds are copied by ingest instead of during the decoder's carry sweep.
+When the beat that ends a middle window is taken, words C x FB to W x FB - 1 of its buffer are copied into words 0 to
+(W - C) x FB - 1 of the other buffer, one word a cycle through a single word selector, starting in the next cycle so
+that the ending beat's own word is in place. The flag beats of the new rounds meanwhile write from word (W - C) x FB
+up. The beat that hands the next window to the decoder waits until the copy has ended, which under the arrival rule
+costs no cycle, because the copy takes at most 21 cycles at full size and the window time is far longer. The source
+buffer cannot change during the copy: it can be taken again only by a new job, which needs ingest idle, or by the next
+middle window, which waits for the copy. A frame-error close (rules a, b, d or a flush) stops the copy, because its
+window is never decoded and its buffer can go to the next job at once. Copying one word a cycle needs one 64-bit
+selector instead of the FB / BPR words a cycle that a copy inside the carry sweep would need.
+
+Prior merge and count
+~~~~~~~~~~~~~~~~~~~~~
+
+The initialization unit (``imb_core_init``) merges the erasure prior while the LLR table is read, so the
+initialization keeps its length and J(b) is unchanged. In the cycle in which block-column c is requested from the
+table, its erasure source selects one of the FW_MAX flag words of the window's buffer, and the erased mask (source
+enabled, FB > 0, flag bit set, lane below Z) is registered with the request. When the table word returns, each lane
+takes the table value or the erasure prior through one AND-OR level, and the negative-prior check of iteration zero
+reads the merged word. A window with an erased lane is never a zero window and runs iteration 1. The flag bits of an
+erased lane that lies at or above Z, or in a block-column at or above NB, are never read.
+
+The population count of each column's erased mask is registered and added to the window count one cycle later when
+the column counts: every column of a job or final window, and the commit-mask columns of a middle window. The window
+count reaches its value two cycles after the last prior write, which is early enough because only a window with an
+erased lane has a non-zero count and such a window always runs at least one iteration. The attempt accumulator
+(``imb_core_attempt``) adds each window's count when the window is folded, saturating at 65,535, and the token carries
+the sum. Frame-error and timeout tokens carry 0.
+
+Limit and statistics
+~~~~~~~~~~~~~~~~~~~~
+
+The decision unit forms the limit comparison (count greater than the bank's limit) and the histogram bin (min(count /
+2^s, 15)) when it takes a token, beside the outcome correction, and keeps both in the output FIFO entry, so no logic
+is added on the ``m_axis`` path. A decoded decision over the limit is pushed with accept 0 and every other field
+unchanged, and it is marked ineligible for the confidence histogram and both OSD histograms. Each FIFO entry gains a
+limit-reject flag, an eligibility flag of the erased-count histogram (status decoded and every masked corrected
+outcome bit zero) and the 4-bit bin. The statistics unit registers these flags from the decision leaving ``m_axis``,
+as it does for the other decision counters, and adds three 32-bit saturating counters and the 16-bin histogram with
+their snapshot copies.
+
+Configuration
+~~~~~~~~~~~~~
+
+Each configuration bank holds the flag beats per round, the histogram bin shift, the erasure prior, the limit and one
+source (an enable and a flag word index) per block-column below NB_MAX, 175 bits at full size and 53 in the reduced
+build. Software writes them in the shadow bank like any other flop field, and the commit copies them in the
+register-field cycle. The commit check evaluates rule 10 without lengthening the check: ROUNDS x FB is registered in
+the first walk cycle, and the enabled sources of block-columns below NB are compared with it side by side in the last
+walk cycle.
+
 Memories
 --------
 
@@ -483,6 +554,10 @@ Memories
      - 2 x 512 bits and the raw previous round
      - flops
      - one beat written per cycle, read by layer
+   * - flag words
+     - 2 x 24 x 64 bits
+     - flops
+     - one flag beat or one copied word written per cycle, one word read per cycle at initialization
 
 Area budget
 -----------
