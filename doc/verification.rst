@@ -53,8 +53,9 @@ Number-format comparison
 ``make compare`` decodes 20,000 random error patterns at three physical error rates per code with the fixed-point and
 the floating-point decoders (largest prior 14 units, normalization 14/16, D = 4, cap 32, threshold 8) and gates the
 accepted-frame logical failure rate and the acceptance rate at 10% relative. The target is met at every gated point of
-window mode. The whole run, with the OSD and sliding-window plans below, took 12 minutes with two worker processes on
-a loaded 8-core machine and is not part of CI. It ends with an error because of the two OSD points that miss.
+window mode. The whole run, with the OSD, sliding-window and erasure plans below, took 12 minutes with two worker
+processes on a loaded 8-core machine and is not part of CI. It ends with an error because of the two OSD points and
+the two erasure points that miss.
 
 .. list-table:: Gated points (``make compare``)
    :header-rows: 1
@@ -373,6 +374,103 @@ fails three to ten times as often as a converged one on bb144.
      - 10,779 / 15,243
      - 2.51e-2 / 2.60e-2
      - 9,185 / 9,187
+
+Erasure-aware priors
+~~~~~~~~~~~~~~~~~~~~
+
+``make compare`` also decodes the window-mode patterns with leakage added, in both number formats. Every data and
+measurement column is erased independently with probability p, an erased column is in error with probability one half
+(its bit is XORed with a fair coin), the flags are exact, the erasure prior is 0 and the limit 65,535. The ordinary
+errors use the window-mode seeds and the leakage a generator of its own (seed (7, 400 + i) at rate i), so the same
+patterns without leakage are the window-mode ones. These settings were fixed before the first run, and the run was made
+once. The gate is the one of window mode. It is met on bb144 at every rate, and the accepted-frame failure rate is
+within 10% at every point, but acceptance misses the gate on hgp16 at p = 0.015 and p = 0.02.
+
+.. list-table:: Erasure-aware priors, fixed point against floating point, 20,000 patterns per rate (``make compare``)
+   :header-rows: 1
+
+   * - Code
+     - p
+     - Accepted, fixed / float
+     - Acceptance difference
+     - Failures, fixed / float
+     - Failure difference
+   * - bb144
+     - 0.03
+     - 14,110 / 14,222
+     - -0.8%
+     - 223 / 221
+     - +1.7%
+   * - bb144
+     - 0.04
+     - 10,040 / 10,235
+     - -1.9%
+     - 366 / 404
+     - -7.6%
+   * - bb144
+     - 0.05
+     - 6,226 / 6,417
+     - -3.0%
+     - 428 / 472
+     - -6.5%
+   * - hgp16
+     - 0.01
+     - 15,367 / 16,373
+     - -6.1%
+     - 106 / 119
+     - -5.1%
+   * - hgp16
+     - 0.015
+     - 11,334 / 12,891
+     - -12.1% (missed)
+     - 168 / 199
+     - -4.0%
+   * - hgp16
+     - 0.02
+     - 7,886 / 9,593
+     - -17.8% (missed)
+     - 247 / 303
+     - -0.8%
+
+The hgp16 misses lie in convergence, not in the confidence pass. A separate run of 5,000 hgp16 patterns at p = 0.02,
+not gated, converged 2,039 frames in fixed point and 2,586 in floating point, and of the frames that both converged
+only 23 and 24 fell on opposite sides of the threshold. The cause was not traced further (known issue
+compare-erasure).
+
+The same patterns decoded with the flags ignored (every prior from the table) are reported without a target. The
+erasure-aware priors raise acceptance and lower the failure rate of accepted frames at every point in both formats.
+
+.. list-table:: Flags used against flags ignored, fixed point (``make compare``)
+   :header-rows: 1
+
+   * - Code
+     - p
+     - Accepted, ignored / used
+     - Failure rate, ignored / used
+   * - bb144
+     - 0.03
+     - 8,734 / 14,110
+     - 3.30e-2 / 1.58e-2
+   * - bb144
+     - 0.04
+     - 4,443 / 10,040
+     - 7.81e-2 / 3.65e-2
+   * - bb144
+     - 0.05
+     - 2,008 / 6,226
+     - 1.59e-1 / 6.87e-2
+   * - hgp16
+     - 0.01
+     - 13,148 / 15,367
+     - 1.88e-2 / 6.90e-3
+   * - hgp16
+     - 0.015
+     - 8,356 / 11,334
+     - 3.96e-2 / 1.48e-2
+   * - hgp16
+     - 0.02
+     - 4,963 / 7,886
+     - 7.44e-2 / 3.13e-2
 
 Testbenches
 -----------
