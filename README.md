@@ -47,8 +47,15 @@ frame that reaches the iteration cap unconverged can be solved by an ordered-sta
   reliable columns (K up to 32 at full size) with a combination sweep of order up to 4, in a fixed time
   O(b) = 16 + NB + K + 2 ceil(K / 8) cycles. A solved frame reports an OSD bit and is accepted under its own
   accept enable, confidence threshold and cost limit. A solved middle window patches its carry.
-- Statistics counters, window, overrun and OSD counters, a 16-bin confidence histogram and two 16-bin OSD histograms
-  (confidence and cost) with atomic snapshot, interrupts, and a C register header (sw/imb_regs.h).
+- Erasure-aware priors from leakage flags, per configuration bank: each round of a job may carry up to FB flag beats
+  after its detector beats, and every column whose block-column source names a set flag bit takes a programmable
+  erasure prior in place of its table prior for that job. A window with an erased column is never decided at
+  iteration zero, the erased columns of an attempt are counted, and a programmable limit on that count rejects the
+  attempt. The decision beat carries an erased bit, and three counters and a 16-bin histogram of the count make the
+  limit tunable. Initialization keeps its length, so every cycle count is the same with the feature on or off.
+- Statistics counters, window, overrun, OSD and erasure counters, a 16-bin confidence histogram, two 16-bin OSD
+  histograms (confidence and cost) and a 16-bin erased-count histogram with atomic snapshot, interrupts, and a C
+  register header (sw/imb_regs.h).
 
 The interface is specified in the interface specification and the microarchitecture in the architecture manual,
 both in doc/.
@@ -66,6 +73,15 @@ register-to-register path of the full build that stays 0.04 ns short of the 1.5 
 (layout of the full build, KLayout DRC and LVS, IR drop and SDF-timed gate-level simulation), each with its reason.
 
 ## Since release 1.0
+
+The erasure-aware priors are added as specified in the interface specification (Erasure-aware priors), with their
+model, tests, proofs and planted faults. With FB = 0 (the reset value) the block behaves as before, except that the ID
+register reads 0x494D4204, COMMIT_ERROR has rule 10, the decision beat's bit 58 is the erased bit (0 with FB = 0), the
+erasure registers (CFG_ERASURE at 0x124, the erasure sources at 0x180 to 0x1DC, the erasure counters at 0x098 to
+0x0A0 and the erased-count histogram at 0x0C0 to 0x0FC) answer where PSLVERR answered before, and the erased-count
+histogram's bin 0 counts every decoded decision whose masked checks are zero. The flag words of the retained rounds
+of a sliding attempt are copied by ingest when the next window's buffer is bound, one word a cycle, not during the
+decoder's carry sweep as first planned (architecture manual, Erasure-aware priors).
 
 The ordered-statistics post-processor is added as specified in the interface specification (Ordered-statistics
 post-processor), with its model, tests, proofs and planted faults. With its enable clear (the reset value) the block
