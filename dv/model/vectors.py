@@ -210,9 +210,9 @@ class Session:
             self.beat(int(value), tag, index, last, outcome if last else 0)
         return tag
 
-    def program_erasure(self, flag_beats, prior=0, limit=m.ERASED_MAX, sources=()):
+    def program_erasure(self, flag_beats, prior=0, limit=m.ERASED_MAX, sources=(), bin_shift=0):
         """sources lists (enable, word) from block-column 0 up; the rest are left as they are."""
-        word = flag_beats | prior << 8 | limit << 16
+        word = flag_beats | bin_shift << 5 | prior << 8 | limit << 16
         if self.block.read_config(m.REG_ERASURE) != word:
             self.write(m.REG_ERASURE, word)
         for col, (enable, index) in enumerate(sources):
@@ -2088,6 +2088,32 @@ def test_erasure_limit(rng):
     return s
 
 
+def test_erasure_bins(rng):
+    """Design review row F5: the erased-count histogram at bin shifts 1 and 3, with counts from 0 past 15 << 3."""
+    s = start("erasure_bins")
+    code = codes.gross_code()
+    flag_beats = 18
+    priors = prior_table(code, 0.02, 0.02)
+    detectors, flips, flags = erasure_draws(code, flag_beats, 24, 0.01, 0.04, rng)
+    flags[-1] |= 1
+    flags[0] = 0
+    first = True
+    for shift in (1, 3):
+        s.note(f"bin shift {shift}")
+        s.program(code, priors, cap=8, threshold=2, mask=0x0FFF, erasure=erasure_settings(code, flag_beats, 0))
+        s.program_erasure(flag_beats, 0, m.ERASED_MAX, bin_shift=shift)
+        s.commit()
+        if first:
+            s.enable()
+            first = False
+        s.write(m.REG_CMD, m.CMD_CLEAR)
+        for f in range(len(detectors)):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+        s.drain()
+        s.snapshot_erasure()
+    return s
+
+
 def test_erasure_sliding(rng):
     s = start("erasure_sliding")
     first = True
@@ -2375,6 +2401,7 @@ TESTS = {
     "erasure_switch": test_erasure_switch,
     "erasure_framing": test_erasure_framing,
     "erasure_small": test_erasure_small,
+    "erasure_bins": test_erasure_bins,
 }
 
 
