@@ -2322,6 +2322,254 @@ def test_erasure_small(rng):
     return s
 
 
+# erasure-aware priors, design review cases
+
+
+def accept_bit(word):
+    return (word >> 8) & 1
+
+
+def erased_bit(word):
+    return (word >> 58) & 1
+
+
+def sliding_beats(code, detectors, flags, flag_beats):
+    return interleave(m.raw_beats(detectors, code.bpr), flags, code.bpr, flag_beats)
+
+
+def send_beats(s, beats, tag, last_at=None, outcome=0):
+    for k, (data, index) in enumerate(beats):
+        last = k == last_at
+        value = data if np.isscalar(data) else m.pack_lanes(data)
+        s.beat(int(value), tag, index, last, outcome if last else 0)
+
+
+def test_erasure_more_close(rng):
+    """Design review row F2: an attempt closed right after the beat that ends window 0, while its flag copy runs.
+    The next job has a few erased columns of its own and limit 8 accepts it, while the old attempt's flags in
+    its words 0 to 20 would make the limit reject it."""
+    s = start("erasure_more_close")
+    code = space_time_bpr1()
+    flag_beats = 3
+    limit = 8
+    settings = {"priors": prior_table(code, 0.01, 0.005), "norm": 14, "cap": 8, "threshold": 4, "mask": 0x00FF,
+                "sliding": sliding_words(code, 1), "erasure": erasure_settings(code, flag_beats, 0, limit)}
+    s.program(code, **settings)
+    s.enable()
+    window_beats = code.rounds * (code.bpr + flag_beats)
+    retained = (code.rounds - 1) * flag_beats
+    whole = codes.attempt_code(code, 1, 2)
+    full = np.ones((whole.rounds * flag_beats, code.z), dtype=np.uint8)
+    detectors, _, _ = erasure_draws(whole, flag_beats, 1, 0.008, 0.03, rng)
+    old = sliding_beats(code, detectors[0], full, flag_beats)
+    zero = np.zeros((code.mb, code.z), dtype=np.uint8)
+
+    def decision(flags):
+        scratch = Session("scratch")
+        scratch.program(code, **settings)
+        scratch.enable()
+        scratch.job(code, zero, flags=flags)
+        return scratch.block.decisions[-1] & ~0xFF
+
+    def new_job():
+        flags = np.zeros((code.rounds * flag_beats, code.z), dtype=np.uint8)
+        for word in rng.choice(code.rounds * flag_beats, size=3, replace=False):
+            flags[word, rng.integers(code.z)] = 1
+        mixed = flags.copy()
+        mixed[:retained] = 1
+        own = decision(flags)
+        assert erased_bit(own) and accept_bit(own) and own != decision(mixed)
+        s.job(code, zero, flags=flags)
+        assert s.block.decisions[-1] & ~0xFF == own
+
+    for closing in ("rule a", "flush", "rule b"):
+        s.note(f"window 0 with every flag set, then {closing}")
+        tag = s.next_tag()
+        send_beats(s, old[:window_beats], tag)
+        if closing == "flush":
+            s.write(m.REG_CMD, m.CMD_FLUSH)
+        elif closing == "rule b":
+            data, index = old[window_beats]
+            s.beat(m.pack_lanes(data), tag, (index + 1) % 8, True)
+        new_job()
+        s.job(code, zero, flags=np.zeros((code.rounds * flag_beats, code.z), dtype=np.uint8))
+    s.drain()
+    s.snapshot_windows()
+    s.read_erasure_statistics()
+    return s
+
+
+def narrow_code():
+    code = codes.random_code("narrow", 8, 3, 64, 1, seed=61, logicals=4, rounds=8)
+    code.column_rounds = np.zeros(code.nb, dtype=int)
+    return code
+
+
+def test_erasure_more_copy(rng):
+    """Design review row F3: W 8, C 1, FB 3 at NB 3, windows back to back. Sources read only words of retained
+    rounds that are not committed, so a window sees a flag only through the copy, and the windows without one
+    are decided at iteration zero."""
+    s = start("erasure_more_copy")
+    code = narrow_code()
+    flag_beats = 3
+    sources = [(1, 3), (1, 3 * 3 + 1), (1, 3 * 6 + 2)]
+    mask = codes.required_mask(code, 1) | 1
+    priors = np.full((code.nb, code.z), 10)
+    s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x000F, sliding=(1, 1, mask),
+              erasure={"flag_beats": flag_beats, "prior": 0, "limit": m.ERASED_MAX, "sources": sources})
+    s.enable()
+    for windows, rounds_flagged in ((12, (9,)), (12, (14, 16)), (10, (11,)), (16, (12, 20)), (6, ())):
+        rounds = code.rounds + windows - 1
+        flags = np.zeros((rounds * flag_beats, code.z), dtype=np.uint8)
+        for r in rounds_flagged:
+            flags[r * flag_beats : (r + 1) * flag_beats] = rng.random((flag_beats, code.z)) < 0.3
+        s.note(f"{windows} windows, flags in rounds {list(rounds_flagged)}")
+        s.job(code, np.zeros((rounds, code.z), dtype=np.uint8), outcome=0, flags=flags)
+    s.drain()
+    s.snapshot_windows()
+    s.read_erasure_statistics()
+    return s
+
+
+def test_erasure_more_w2(rng):
+    """Design review row F4: W 2, C 1, BPR 1, FB 1, the only retained word written by the beat that ends the
+    window."""
+    s = start("erasure_more_w2")
+    code = codes.random_space_time("st_w2", 2, 1, 32, 2, seed=62)
+    flag_beats = 1
+    priors = prior_table(code, 0.01, 0.005)
+    s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x00FF, sliding=sliding_words(code, 1),
+              erasure=erasure_settings(code, flag_beats, 0))
+    s.enable()
+    for windows in (2, 3, 5, 8):
+        whole = codes.attempt_code(code, 1, windows)
+        detectors, flips, flags = erasure_draws(whole, flag_beats, 2, 0.008, 0.05, rng)
+        for f in range(len(detectors)):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+        s.note("one carried word, zero detectors")
+        flags = np.zeros((whole.rounds, code.z), dtype=np.uint8)
+        flags[windows - 1, rng.integers(code.z)] = 1
+        s.job(code, np.zeros((whole.mb, code.z), dtype=np.uint8), flags=flags)
+    s.drain()
+    s.snapshot_windows()
+    s.read_erasure_statistics()
+    return s
+
+
+def test_erasure_more_high_bits(rng):
+    """Design review row F8: every flag word with all bits at and above Z set, limit 0."""
+    s = start("erasure_more_high_bits")
+    first = True
+    for code, flag_beats, sliding in ((codes.gross_code(), 18, None), (codes.gross_code(), 1, None),
+                                      (space_time_bpr1(), 3, 2)):
+        high = ((1 << 64) - 1) ^ ((1 << code.z) - 1)
+        priors = prior_table(code, 0.01, 0.005)
+        s.note(f"{code.name}: FB {flag_beats}, limit 0, sliding {'C ' + str(sliding) if sliding else 'off'}")
+        s.program(code, priors, norm=14, threshold=4, mask=0x00FF,
+                  sliding=sliding_words(code, sliding) if sliding else (0, 0, 0),
+                  erasure=erasure_settings(code, flag_beats, 0, 0))
+        if first:
+            s.enable()
+            first = False
+        whole = codes.attempt_code(code, sliding, 3) if sliding else code
+        detectors, flips, flags = erasure_draws(whole, flag_beats, 4, 0.006, 0.02, rng)
+        zero = np.zeros_like(flags[0])
+        for f in range(len(detectors)):
+            for words in (flags[f], zero):
+                s.job(code, detectors[f], int(flips[f]), flags=[m.pack_lanes(w) | high for w in words],
+                      commit_rounds=sliding or 1)
+        s.job(code, np.zeros((whole.mb, code.z), dtype=np.uint8), flags=[high] * len(zero), commit_rounds=sliding or 1)
+        assert not erased_bit(s.block.decisions[-1])
+    s.drain()
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_more_saturate(rng):
+    """An attempt of 50 windows at Z 64 with every flag set: its count passes 65,535 and saturates."""
+    s = start("erasure_more_saturate")
+    code = codes.random_space_time("st64", 8, 1, 64, 2, seed=63)
+    flag_beats = 3
+    commit_rounds = 7
+    windows = 50
+    whole = codes.attempt_code(code, commit_rounds, windows)
+    priors = prior_table(code, 0.01, 0.005)
+    flags = np.ones((whole.rounds * flag_beats, code.z), dtype=np.uint8)
+    zero = np.zeros((whole.mb, code.z), dtype=np.uint8)
+    s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x00FF, sliding=sliding_words(code, commit_rounds),
+              erasure=erasure_settings(code, flag_beats, 12))
+    s.enable()
+    s.write(m.REG_CMD, m.CMD_CLEAR)
+    accepts = []
+    for limit in (m.ERASED_MAX - 1, m.ERASED_MAX, m.ERASED_MAX - 1):
+        s.note(f"limit {limit}")
+        s.program_erasure(flag_beats, 12, limit)
+        s.commit()
+        s.job(code, zero, flags=flags, commit_rounds=commit_rounds)
+        accepts.append(accept_bit(s.block.decisions[-1]))
+        assert erased_bit(s.block.decisions[-1])
+        s.drain()
+        s.settle()
+    assert accepts == [0, 1, 0], accepts
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_more_commit(rng):
+    """A commit while a flagged job is in the decoder: the job keeps the FB, prior and limit of its bank."""
+    s = start("erasure_more_commit")
+    code = codes.gross_code()
+    priors = prior_table(code, 0.01, 0.01)
+    detectors, flips, flags = erasure_draws(code, 18, 6, 0.01, 0.05, rng)
+    s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, 18, 2))
+    s.enable()
+    for f in range(3):
+        s.note("the next bank written, the job sent, then the commit")
+        s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, 1 + f % 2 * 17, 9, 0),
+                  commit=False)
+        s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+        s.write(m.REG_CMD, m.CMD_COMMIT)
+        s.settle()
+        words = 1 if f % 2 == 0 else 18
+        s.job(code, detectors[f + 3], int(flips[f + 3]), flags=flags[f + 3][:words] if words == 1 else flags[f + 3])
+        s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, 18, 2))
+    s.snapshot_erasure()
+    return s
+
+
+def test_erasure_more_flag_rule_a(rng):
+    """A round-0 beat with a new tag in place of a flag beat, in later rounds and in sliding mode."""
+    s = start("erasure_more_flag_rule_a")
+    code = codes.bb90_window(2)
+    flag_beats = 2
+    priors = prior_table(code, 0.01, 0.01)
+    s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, flag_beats))
+    s.enable()
+    detectors, flips, flags = erasure_draws(code, flag_beats, 6, 0.01, 0.05, rng)
+    span = code.bpr + flag_beats
+    count = code.rounds * span
+    for f, cut in enumerate((code.bpr, span + code.bpr + 1, count - 1)):
+        s.note(f"new job in place of beat {cut}")
+        send_beats(s, sliding_beats(code, detectors[f], flags[f], flag_beats)[:cut], s.next_tag())
+        s.job(code, detectors[f + 3], int(flips[f + 3]), flags=flags[f + 3])
+
+    s.note("sliding, W 8, C 2, new job in place of a flag beat of window 1 and of window 0")
+    code = space_time_bpr1()
+    flag_beats = 3
+    s.program(code, prior_table(code, 0.01, 0.005), norm=14, cap=8, threshold=4, mask=0x00FF,
+              sliding=sliding_words(code, 2), erasure=erasure_settings(code, flag_beats, 0))
+    whole = codes.attempt_code(code, 2, 3)
+    detectors, flips, flags = erasure_draws(whole, flag_beats, 4, 0.008, 0.05, rng)
+    span = code.bpr + flag_beats
+    for f, cut in enumerate(((code.rounds + 1) * span + code.bpr + 2, code.rounds * span - 1)):
+        send_beats(s, sliding_beats(code, detectors[f], flags[f], flag_beats)[:cut], s.next_tag())
+        s.job(code, detectors[f + 2], int(flips[f + 2]), flags=flags[f + 2], commit_rounds=2)
+    s.drain()
+    s.snapshot_windows()
+    s.read_erasure_statistics()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -2375,6 +2623,13 @@ TESTS = {
     "erasure_switch": test_erasure_switch,
     "erasure_framing": test_erasure_framing,
     "erasure_small": test_erasure_small,
+    "erasure_more_close": test_erasure_more_close,
+    "erasure_more_copy": test_erasure_more_copy,
+    "erasure_more_w2": test_erasure_more_w2,
+    "erasure_more_high_bits": test_erasure_more_high_bits,
+    "erasure_more_saturate": test_erasure_more_saturate,
+    "erasure_more_commit": test_erasure_more_commit,
+    "erasure_more_flag_rule_a": test_erasure_more_flag_rule_a,
 }
 
 
