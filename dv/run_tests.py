@@ -94,6 +94,8 @@ TESTS = [
     ("erasure_code_switch", "small"),
     ("erasure_backpressure", "small"),
     ("erasure_first_cycle", "small"),
+    ("erasure_more_commit_busy", "small"),
+    ("erasure_more_rule_a", "small"),
 ]
 
 # unit testbenches: name, file list, top

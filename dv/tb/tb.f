@@ -22,6 +22,7 @@ dv/tb/tb_tests_timing.sv
 dv/tb/tb_tests_sliding.sv
 dv/tb/tb_tests_osd.sv
 dv/tb/tb_tests_erasure.sv
+dv/tb/tb_tests_erasure_more.sv
 dv/tb/tb_tests_cover.sv
 dv/tb/tb_tests_gaps.sv
 dv/tb/tb_top.sv

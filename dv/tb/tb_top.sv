@@ -11,6 +11,7 @@ module tb_top;
   import tb_tests_sliding_pkg::tb_tests_sliding;
   import tb_tests_osd_pkg::tb_tests_osd;
   import tb_tests_erasure_pkg::tb_tests_erasure;
+  import tb_tests_erasure_more_pkg::tb_tests_erasure_more;
   import tb_tests_cover_pkg::tb_tests_cover;
   import tb_tests_gaps_pkg::tb_tests_gaps;
 
@@ -231,6 +232,7 @@ module tb_top;
       if (!found) tb_tests_sliding::run(test, found);
       if (!found) tb_tests_osd::run(test, found);
       if (!found) tb_tests_erasure::run(test, found);
+      if (!found) tb_tests_erasure_more::run(test, found);
       if (!found) tb_tests_cover::run(test, found);
       if (!found) tb_tests_gaps::run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
