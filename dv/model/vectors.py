@@ -2399,6 +2399,34 @@ def test_erasure_more_close(rng):
     return s
 
 
+def attempt_count(flags, sources, mask, windows, rounds, commit_rounds, flag_beats, z):
+    """Erased-column count of a sliding attempt from the specification: committed block-columns of every
+    middle window and every block-column of the final window, over each window's own flag words."""
+    total = 0
+    for window in range(windows):
+        first = window * commit_rounds * flag_beats
+        words = np.asarray(flags)[first : first + rounds * flag_beats, :z]
+        for col, (enable, word) in enumerate(sources):
+            if enable and (window == windows - 1 or (mask >> col) & 1):
+                total += int(words[word].sum())
+    return min(total, m.ERASED_MAX)
+
+
+def pinned_attempt(s, code, detectors, flags, erasure, mask, windows, commit_rounds, outcome=0):
+    """The attempt twice, with the limit at its count and one below, so that the count is checked exactly."""
+    count = attempt_count(flags, erasure["sources"], mask, windows, code.rounds, commit_rounds,
+                          erasure["flag_beats"], code.z)
+    s.note(f"count {count}")
+    for limit in (count, count - 1) if count else (0,):
+        s.program_erasure(**{**erasure, "limit": limit})
+        s.commit()
+        s.job(code, detectors, outcome, flags=flags, commit_rounds=commit_rounds)
+        assert accept_bit(s.block.decisions[-1]) == (limit == count)
+        s.drain()
+    s.program_erasure(**erasure)
+    s.commit()
+
+
 def narrow_code():
     code = codes.random_code("narrow", 8, 3, 64, 1, seed=61, logicals=4, rounds=8)
     code.column_rounds = np.zeros(code.nb, dtype=int)
@@ -2408,15 +2436,15 @@ def narrow_code():
 def test_erasure_more_copy(rng):
     """Design review row F3: W 8, C 1, FB 3 at NB 3, windows back to back. Sources read only words of retained
     rounds that are not committed, so a window sees a flag only through the copy, and the windows without one
-    are decided at iteration zero."""
+    are decided at iteration zero. Each attempt runs with the limit at its count and one below."""
     s = start("erasure_more_copy")
     code = narrow_code()
     flag_beats = 3
     sources = [(1, 3), (1, 3 * 3 + 1), (1, 3 * 6 + 2)]
-    mask = codes.required_mask(code, 1) | 1
+    mask = (1 << code.nb) - 1
+    erasure = {"flag_beats": flag_beats, "prior": 0, "limit": m.ERASED_MAX, "sources": sources}
     priors = np.full((code.nb, code.z), 10)
-    s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x000F, sliding=(1, 1, mask),
-              erasure={"flag_beats": flag_beats, "prior": 0, "limit": m.ERASED_MAX, "sources": sources})
+    s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x000F, sliding=(1, 1, mask), erasure=erasure)
     s.enable()
     for windows, rounds_flagged in ((12, (9,)), (12, (14, 16)), (10, (11,)), (16, (12, 20)), (6, ())):
         rounds = code.rounds + windows - 1
@@ -2424,8 +2452,7 @@ def test_erasure_more_copy(rng):
         for r in rounds_flagged:
             flags[r * flag_beats : (r + 1) * flag_beats] = rng.random((flag_beats, code.z)) < 0.3
         s.note(f"{windows} windows, flags in rounds {list(rounds_flagged)}")
-        s.job(code, np.zeros((rounds, code.z), dtype=np.uint8), outcome=0, flags=flags)
-    s.drain()
+        pinned_attempt(s, code, np.zeros((rounds, code.z), dtype=np.uint8), flags, erasure, mask, windows, 1)
     s.snapshot_windows()
     s.read_erasure_statistics()
     return s
@@ -2439,17 +2466,20 @@ def test_erasure_more_w2(rng):
     flag_beats = 1
     priors = prior_table(code, 0.01, 0.005)
     s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x00FF, sliding=sliding_words(code, 1),
-              erasure=erasure_settings(code, flag_beats, 0))
+              erasure=erasure_settings(code, flag_beats, 6))
     s.enable()
     for windows in (2, 3, 5, 8):
         whole = codes.attempt_code(code, 1, windows)
         detectors, flips, flags = erasure_draws(whole, flag_beats, 2, 0.008, 0.05, rng)
         for f in range(len(detectors)):
             s.job(code, detectors[f], int(flips[f]), flags=flags[f])
-        s.note("one carried word, zero detectors")
+        s.note("carried words, zero detectors")
         flags = np.zeros((whole.rounds, code.z), dtype=np.uint8)
+        flags[1 : windows, :] = rng.random((windows - 1, code.z)) < 0.1
         flags[windows - 1, rng.integers(code.z)] = 1
-        s.job(code, np.zeros((whole.mb, code.z), dtype=np.uint8), flags=flags)
+        erasure = erasure_settings(code, flag_beats, 6)
+        pinned_attempt(s, code, np.zeros((whole.mb, code.z), dtype=np.uint8), flags, erasure,
+                       codes.commit_mask(code, 1), windows, 1)
     s.drain()
     s.snapshot_windows()
     s.read_erasure_statistics()
