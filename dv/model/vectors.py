@@ -2427,32 +2427,43 @@ def pinned_attempt(s, code, detectors, flags, erasure, mask, windows, commit_rou
     s.commit()
 
 
-def narrow_code():
-    code = codes.random_code("narrow", 8, 3, 64, 1, seed=61, logicals=4, rounds=8)
-    code.column_rounds = np.zeros(code.nb, dtype=int)
+def narrow_code(nb):
+    """Eight block-rows of one slot over NB block-columns, Z 64."""
+    rng = np.random.default_rng(61 + nb)
+    rows = [[(r % nb, int(rng.integers(64)))] for r in range(8)]
+    code = codes.QcCode(name=f"narrow{nb}", z=64, nb=nb, rows=rows, rounds=8)
+    code.kinds = np.full(nb, codes.DATA, dtype=np.uint8)
+    code.logicals = (rng.random((4, nb, 64)) < 0.1).astype(np.uint8)
+    code.column_rounds = np.zeros(nb, dtype=int)
     return code
 
 
 def test_erasure_more_copy(rng):
-    """Design review row F3: W 8, C 1, FB 3 at NB 3, windows back to back. Sources read only words of retained
-    rounds that are not committed, so a window sees a flag only through the copy, and the windows without one
-    are decided at iteration zero. Each attempt runs with the limit at its count and one below."""
+    """Design review row F3: W 8, C 1, FB 3 at NB 2 and 3, windows back to back. Sources read only words of
+    retained rounds that are not committed, so a window sees a flag only through the copy, and the windows
+    without one are decided at iteration zero. Each attempt runs with the limit at its count and one below."""
     s = start("erasure_more_copy")
-    code = narrow_code()
     flag_beats = 3
-    sources = [(1, 3), (1, 3 * 3 + 1), (1, 3 * 6 + 2)]
-    mask = (1 << code.nb) - 1
-    erasure = {"flag_beats": flag_beats, "prior": 0, "limit": m.ERASED_MAX, "sources": sources}
-    priors = np.full((code.nb, code.z), 10)
-    s.program(code, priors, norm=14, cap=8, threshold=4, mask=0x000F, sliding=(1, 1, mask), erasure=erasure)
-    s.enable()
-    for windows, rounds_flagged in ((12, (9,)), (12, (14, 16)), (10, (11,)), (16, (12, 20)), (6, ())):
-        rounds = code.rounds + windows - 1
-        flags = np.zeros((rounds * flag_beats, code.z), dtype=np.uint8)
-        for r in rounds_flagged:
-            flags[r * flag_beats : (r + 1) * flag_beats] = rng.random((flag_beats, code.z)) < 0.3
-        s.note(f"{windows} windows, flags in rounds {list(rounds_flagged)}")
-        pinned_attempt(s, code, np.zeros((rounds, code.z), dtype=np.uint8), flags, erasure, mask, windows, 1)
+    first = True
+    plans = [(2, [(1, 3), (1, 3 * 4 + 2)], ((12, (9,)), (16, (12, 20)), (6, ()))),
+             (3, [(1, 3), (1, 3 * 3 + 1), (1, 3 * 6 + 2)], ((12, (9,)), (12, (14, 16)), (10, (11,)), (16, (12, 20))))]
+    for nb, sources, attempts in plans:
+        code = narrow_code(nb)
+        mask = (1 << code.nb) - 1
+        erasure = {"flag_beats": flag_beats, "prior": 0, "limit": m.ERASED_MAX, "sources": sources}
+        s.note(f"NB {nb}")
+        s.program(code, np.full((code.nb, code.z), 10), norm=14, cap=8, threshold=4, mask=0x000F,
+                  sliding=(1, 1, mask), erasure=erasure)
+        if first:
+            s.enable()
+            first = False
+        for windows, rounds_flagged in attempts:
+            rounds = code.rounds + windows - 1
+            flags = np.zeros((rounds * flag_beats, code.z), dtype=np.uint8)
+            for r in rounds_flagged:
+                flags[r * flag_beats : (r + 1) * flag_beats] = rng.random((flag_beats, code.z)) < 0.3
+            s.note(f"{windows} windows, flags in rounds {list(rounds_flagged)}")
+            pinned_attempt(s, code, np.zeros((rounds, code.z), dtype=np.uint8), flags, erasure, mask, windows, 1)
     s.snapshot_windows()
     s.read_erasure_statistics()
     return s
