@@ -2566,15 +2566,43 @@ def test_erasure_more_commit(rng):
     s.enable()
     for f in range(3):
         s.note("the next bank written, the job sent, then the commit")
-        s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, 1 + f % 2 * 17, 9, 0),
-                  commit=False)
+        s.program_erasure(**erasure_settings(code, 1 + f % 2 * 17, 9, 0))
         s.job(code, detectors[f], int(flips[f]), flags=flags[f])
         s.write(m.REG_CMD, m.CMD_COMMIT)
         s.settle()
         words = 1 if f % 2 == 0 else 18
         s.job(code, detectors[f + 3], int(flips[f + 3]), flags=flags[f + 3][:words] if words == 1 else flags[f + 3])
-        s.program(code, priors, threshold=6, mask=0x00FF, erasure=erasure_settings(code, 18, 2))
-    s.snapshot_erasure()
+        s.program_erasure(**erasure_settings(code, 18, 2))
+        s.commit()
+
+    s.note("sliding W 8, C 2, FB 3: commit after the beat that ends window 1")
+    code = space_time_bpr1()
+    priors = prior_table(code, 0.01, 0.005)
+    erasure = erasure_settings(code, 3, 4)
+    s.program(code, priors, norm=14, cap=16, threshold=1, mask=0x00FF, sliding=sliding_words(code, 2), erasure=erasure)
+    whole = codes.attempt_code(code, 2, 3)
+    detectors, flips, flags = erasure_draws(whole, 3, 3, 0.003, 0.01, rng)
+    for f in range(len(detectors)):
+        s.program_erasure(**erasure_settings(code, 1, 9, 0))
+        beats = sliding_beats(code, detectors[f], flags[f], 3)
+        tag = s.next_tag()
+        cut = (code.rounds + 2) * 4
+        send_beats(s, beats[:cut], tag)
+        s.write(m.REG_CMD, m.CMD_COMMIT)
+        for k in range(cut, len(beats)):
+            data, index = beats[k]
+            last = k == len(beats) - 1
+            s.beat(m.pack_lanes(data), tag, index, last, int(flips[f]) if last else 0)
+        s.settle()
+        s.job(code, np.zeros((whole.mb, code.z), dtype=np.uint8), flags=np.zeros((whole.rounds, code.z)),
+              commit_rounds=2)
+        s.drain()
+        s.program_erasure(**erasure)
+        s.commit()
+    assert any(accept_bit(word) and erased_bit(word) for word in s.block.decisions[-2 * len(detectors) :: 2])
+    s.drain()
+    s.snapshot_windows()
+    s.read_erasure_statistics()
     return s
 
 
