@@ -9,7 +9,6 @@ package tb_tests_erasure_more_pkg;
 
   localparam logic [31:0] CMD_COMMIT = 32'h1;
   localparam logic [31:0] STATUS_DECODER_BUSY = 32'h10;
-  localparam logic [31:0] STATUS_COMMIT_BUSY = 32'h2;
 
   class tb_tests_erasure_more;
 
@@ -29,12 +28,12 @@ package tb_tests_erasure_more_pkg;
       bank_b.erasure_limit = 0;
       tb_tests_erasure::start(bank_a);
 
-      for (int round = 0; round < 3; round++) begin
+      for (int pass = 0; pass < 3; pass++) begin
         tb_tests_erasure::load(bank_b);
         tb_tests_erasure::make_flags(bank_a, FLAGS_ONE, flags);
         job = tb_tests_erasure::flag_job(bank_a, FRAME_ZERO, 0, flags, 16'h0);
         if (!tb_tests_erasure::erased_bit(job.expected))
-          tb_error($sformatf("erasure commit busy: job %0d has no erased column", round));
+          tb_error($sformatf("erasure commit busy: job %0d has no erased column", pass));
         tb_lib::expect_job(job);
         tb_lib::send_job(job, 0, ok);
 
@@ -44,7 +43,7 @@ package tb_tests_erasure_more_pkg;
         tb_lib::read_reg(REG_STATUS, status);
         if ((status & STATUS_DECODER_BUSY) == 0)
           tb_error($sformatf("erasure commit busy: STATUS %h, the decoder was idle at the commit", status));
-        do tb_lib::read_reg(REG_STATUS, status); while ((status & STATUS_COMMIT_BUSY) != 0 && tb_clock::reset_n);
+        tb_lib::wait_commit(status);
         tb_lib::drain(5000);
 
         tb_tests_erasure::make_flags(bank_b, FLAGS_ONE, flags);
