@@ -37,7 +37,8 @@ module imb_regfile_sva
   logic             addr_osd_conf;
   logic             addr_osd_cost;
   logic             addr_osd_gap;
-  logic [      3:0] osd_bin;
+  logic [      3:0] hist_bin;
+  logic [     31:0] erased_word;
   logic [     31:0] osd_conf_word;
   logic [     31:0] osd_cost_word;
   logic             addr_erased_hist;
@@ -65,9 +66,10 @@ module imb_regfile_sva
   assign addr_erased_hist = (paddr_i[1:0] == 2'b00) && (paddr_i >= REG_ERASED_HIST_BASE)
                             && (paddr_i < REG_ERASED_HIST_BASE + APB_ADDR_W'(4 * ERASED_HIST_BINS));
   assign addr_erasure_gap = (paddr_i > REG_STAT_LIMIT_REJECTS) && (paddr_i < REG_ERASED_HIST_BASE);
-  assign osd_bin = paddr_i[5:2];
-  assign osd_conf_word = stats_regfile_snapshot_i.osd_conf_hist[osd_bin];
-  assign osd_cost_word = stats_regfile_snapshot_i.osd_cost_hist[osd_bin];
+  assign hist_bin = paddr_i[5:2];
+  assign osd_conf_word = stats_regfile_snapshot_i.osd_conf_hist[hist_bin];
+  assign osd_cost_word = stats_regfile_snapshot_i.osd_cost_hist[hist_bin];
+  assign erased_word = stats_regfile_snapshot_i.erased_hist[hist_bin];
   // the osd histogram range is local, misaligned addresses included
   assign addr_config = (paddr_i >= REG_CFG_GEOMETRY)
                        && (paddr_i[APB_ADDR_W-1:7] != REG_OSD_CONF_HIST_BASE[APB_ADDR_W-1:7]);
@@ -229,7 +231,7 @@ module imb_regfile_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     complete && !pwrite_i && addr_erased_hist
     |-> (prdata_o == $past(
-      stats_regfile_snapshot_i.erased_hist[osd_bin]
+      erased_word
   )) && !pslverr_o)
   else $error("erased-count histogram read differs from its snapshot");
 
