@@ -327,28 +327,28 @@ testbench (``make test``) unless stated otherwise.
      - medium
      - A 16-bin histogram of the erased-column count, a limit-reject counter, and limit rejects kept out of the
        confidence and OSD histograms.
-     - to be named
+     - ``replay_erasure_limit`` (limit at the median count, counters and histogram after a snapshot against the model), ``erasure_limit``
    * - E2
      - BPR 1, ROUNDS 8, FB 3, reset after the detector beat of round 0. The first flag beat has round index 0,
        starts a job with flag bits as detector bits, and is closed as a frame error by the next round. The beats of
        round 0 already behave this way at BPR > 1.
      - low
      - No framing change. The specification states the case.
-     - to be named
+     - ``erasure_reset_flush``
    * - E3
      - Active bank FB 3 with enabled sources. Software writes FB = 0 and commits, every enabled source fails its
        index check, the commit is refused, and an aggregator that has stopped sending flags frames every job as an
        error.
      - low
      - Sources are checked only with FB > 0 and ignored with FB = 0.
-     - to be named
+     - ``erasure_off``, ``replay_erasure_off``
    * - E4
      - A merge stage that lengthens initialization moves the admission gate, so a job that finished in its expiry
        cycle now times out and passing expiry tests change outcome.
      - low
      - The flag word is selected in the LLR request cycle and merged when the RAM data returns. Initialization and
        J(b) keep their length.
-     - to be named
+     - ``erasure_latency_match``, and the expiry tests (``timeout``, ``deadline``, ``osd_expiry``, ``sliding_expiry``) unchanged
    * - F1
      - Sliding mode with FB 3, W 8, C 4, BPR 1, an attempt of 12 rounds (48 beats). A window still ends on the beat
        that carries block-row MB - 1, which is beat 28, the detector beat of round 7. Window 0 is handed to the
@@ -359,7 +359,7 @@ testbench (``make test``) unless stated otherwise.
      - With FB > 0 the beat that ends a window is the last flag beat of the window's last round. The sliding rules
        (middle, good, rule d, buffer binding, T(b), arrival and overrun) are stated for that beat, and a later window
        receives C (BPR + FB) beats.
-     - to be named
+     - ``replay_erasure_sliding``, ``erasure_sliding_latency``
    * - F2
      - W 8, C 1, BPR 1, FB 3. The beat that ends window 0 is taken in cycle t and starts the copy of 21 words into the
        other buffer at one word a cycle. The next beat has round index 0 and a new tag, so rule a closes the attempt
@@ -370,7 +370,7 @@ testbench (``make test``) unless stated otherwise.
      - Closing an attempt (rules a, b, d, flush, reset) stops its copy in the same cycle, and a buffer is not handed
        to a new job while a copy into it is running. An assertion in the ingest checker forbids a flag write by a
        beat and by the copy to one buffer from different jobs.
-     - to be named
+     - ``replay_erasure_more_close`` (rule a, a flush and rule b right after the beat that ends window 0), ingest checker
    * - F3
      - W 8, C 1, BPR 1, FB 3, NB 3. The copy out of window j reads 21 words of its buffer at one word a cycle, but
        the buffer is freed when the decoder finishes window j. For a window decided at iteration zero that is the
@@ -382,7 +382,7 @@ testbench (``make test``) unless stated otherwise.
      - A window buffer is free only when the decoder has finished its window and the copy out of it has ended. The
        ingest checker asserts that no copy reads a buffer bound to a later window. A test decodes middle windows
        at iteration zero at the smallest NB with the largest (W - C) FB.
-     - to be named
+     - ``replay_erasure_more_copy`` (NB 2 and 3, middle windows decided at iteration zero back to back), ingest checker
    * - F4
      - W 2, C 1, BPR 1, FB 1. The only retained flag word of a middle window is word 1, which the beat that ends
        the window writes. A copy that starts in the cycle that beat is taken reads word 1 before the write lands and
@@ -390,7 +390,7 @@ testbench (``make test``) unless stated otherwise.
      - medium
      - The copy starts in the cycle after the ending beat is taken, or forwards the word that beat writes.
        The smallest setting (W 2, C 1, FB 1) is in the sliding replays.
-     - to be named
+     - ``replay_erasure_more_w2``
    * - F5
      - bb144 with its measurement columns has 216 columns. With erasure probability 0.05 the mean count is 10.8 and
        about one decision in eight falls in bin 15, so no limit from 15 up can be judged. The histogram also counts
@@ -401,7 +401,7 @@ testbench (``make test``) unless stated otherwise.
        ``CFG_ERASURE`` (reset 0). The histogram keeps the decisions of row E1 (decoded, masked checks zero), so it
        also shows the count of decisions that the threshold rejects, and the bins above a limit bound what that limit
        would reject from above.
-     - to be named
+     - ``replay_erasure_bins`` (bin shifts 1 and 3)
    * - F6
      - BPR 8, ROUNDS 1, FB 24, reset DEADLINE 432. The aggregator sends the 24 flag beats after the last detector
        beat, and a timeout decision comes up to 448 cycles after TLAST, 472 cycles after the last syndrome beat. At
@@ -410,7 +410,7 @@ testbench (``make test``) unless stated otherwise.
      - medium
      - The specification counts decision latency and the 448 cycles from the TLAST beat, a flag beat when FB > 0, as
        the plan does, and states it. DEADLINE and J(b) are unchanged.
-     - to be named
+     - specification (Framing with flag beats), ``erasure_latency``
    * - F7
      - With FB = 0, the register tests of the top-level testbench and of the model still change. They expect ID
        0x494D4203 and probe 0x098, 0x0FC, 0x124, 0x180 and 0x1FC as unmapped, and the first four are now mapped. For
@@ -421,7 +421,7 @@ testbench (``make test``) unless stated otherwise.
      - The source row covers c from 0 to 23, 0x1E0 to 0x1FC stay unmapped, and sources at or above NB_MAX read 0
        and ignore writes. The probe lists move to addresses that stay unmapped (0x0A4, 0x0BC, 0x128) and the ID
        follows the package. The verification plan lists these tests as changed by the specification.
-     - to be named
+     - ``apb_errors``, ``replay_regs``, ``replay_osd_regs``, ``erasure_first_cycle``
    * - F8
      - bb144 has Z 12. The aggregator leaves bits 12 to 63 of a flag word set, which the specification ignores. A
        64-lane population count of the source word adds 52 per block-column, sets the erased bit on a job with no
@@ -429,7 +429,7 @@ testbench (``make test``) unless stated otherwise.
      - medium
      - The count, the prior merge and the iteration-zero gate use the source word ANDed with the lane mask of Z and
        block-columns below NB only. A replay sets every bit above Z in every flag word.
-     - to be named
+     - ``replay_erasure_more_high_bits`` (every bit at and above Z set, limit 0), random-geometry regression
    * - F9
      - W 2, C 1, BPR 1, NB 4, commit mask 0b0011, a zero syndrome and one flag in block-column 2. Window 0 counts
        0 erased columns, because block-column 2 is not committed. A gate on the count would decide it at iteration
@@ -437,28 +437,28 @@ testbench (``make test``) unless stated otherwise.
      - low
      - The iteration-zero gate takes the OR of the erased lanes over all active block-columns, separate from the
        committed count.
-     - to be named
+     - ``replay_erasure_more_copy`` (erased columns only outside the commit mask), core checker
    * - F10
      - Rule 10 compares 24 source indices with ROUNDS x FB. The commit check is specified at MB_MAX + 3 cycles (11 at
        full size, 6 in the reduced build), so a check of one source a cycle does not fit.
      - low
      - The sources are checked side by side in one stage after the product ROUNDS x FB is registered, inside the
        existing check time.
-     - to be named
+     - ``replay_commit_errors`` (commit timing unchanged), ``erasure_off``, code store checker
    * - F11
      - The specification says that OSD ranks an erased column first, but the OSD key is the final posterior
        magnitude. At cap 32 an erased column at prior 0 beside six satisfied checks reaches 127 and is ranked last.
      - low
      - The claim is removed. OSD keeps its key, and the model and the specification agree that the prior enters
        only through the posteriors.
-     - to be named
+     - specification
    * - F12
      - Reduced build, FB written as 8. The field is 3 bits wide there, so FB reads back 0, the commit passes and
        the feature is off while the aggregator sends flag beats. The specification does not give the widths of FB
        and the flag word index per build.
      - low
      - The parameter table gives FB and the index widths of each build (5, 5 and 3 bits for both).
-     - to be named
+     - specification (Parameters), ``replay_erasure_small``
    * - F13
      - The test given for E4 asks that an erased job's latency equals the same job's without flags. BPR 8, ROUNDS 1,
        FB 1, a zero syndrome and one erased column. Without flags the job is decided at iteration zero after its
@@ -468,7 +468,7 @@ testbench (``make test``) unless stated otherwise.
      - The test compares a job with FB > 0 and every flag bit zero against the same job at FB = 0, and an erased job
        that runs to its cap with and without its flags (equal latency from TLAST in both pairs). Erased jobs are
        checked against J(b) and replayed against the model's iteration count.
-     - to be named
+     - ``erasure_latency_match`` (OSD off and on)
    * - F14
      - Sliding mode, BPR 1, FB 3, reset after the detector beat of round 0. Flag beats 1 to 3 carry round index 0
        and start a job, which ends as one frame-error decision. The reset row of the sliding error table and the
@@ -476,4 +476,4 @@ testbench (``make test``) unless stated otherwise.
        attempt.
      - low
      - Both places name the beats of round 0 as the exception and point to the framing with flag beats.
-     - to be named
+     - specification, ``erasure_reset_flush``
