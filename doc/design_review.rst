@@ -86,7 +86,8 @@ testbench (``make test``) unless stated otherwise.
      - As B1.
      - ``make compare``
    * - O2
-     - A zero-syndrome job decided from its priors reports the prior magnitude as confidence, so a threshold taken from
+     - A zero-syndrome job decided from its priors reports the prior magnitude as confidence, so a threshold taken
+       from
        the histogram rejects the cleanest jobs.
      - high
      - An iteration-zero decision reports confidence 127 and no correction.
@@ -171,7 +172,8 @@ testbench (``make test``) unless stated otherwise.
      - register file assertion on refused writes, ``apb_errors`` (a configuration write, a table write and a second
        commit right behind a commit)
    * - W1
-     - BPR 1, W = C = 2, one measurement error on lane i in round 1. Window 0 commits it, the carry is empty because no
+     - BPR 1, W = C = 2, one measurement error on lane i in round 1. Window 0 commits it, the carry is empty because
+       no
        block-row is retained, and window 1 sees the round-2 detector with no column that can absorb it, so a clean
        attempt is rejected or converges on a wrong pair.
      - high
@@ -327,7 +329,8 @@ testbench (``make test``) unless stated otherwise.
      - medium
      - A 16-bin histogram of the erased-column count, a limit-reject counter, and limit rejects kept out of the
        confidence and OSD histograms.
-     - ``replay_erasure_limit`` (limit at the median count, counters and histogram after a snapshot against the model), ``erasure_limit``
+     - ``replay_erasure_limit`` (limit at the median count, counters and histogram after a snapshot against the
+       model), ``erasure_limit``
    * - E2
      - BPR 1, ROUNDS 8, FB 3, reset after the detector beat of round 0. The first flag beat has round index 0,
        starts a job with flag bits as detector bits, and is closed as a frame error by the next round. The beats of
@@ -348,7 +351,8 @@ testbench (``make test``) unless stated otherwise.
      - low
      - The flag word is selected in the LLR request cycle and merged when the RAM data returns. Initialization and
        J(b) keep their length.
-     - ``erasure_latency_match``, and the expiry tests (``timeout``, ``deadline``, ``osd_expiry``, ``sliding_expiry``) unchanged
+     - ``erasure_latency_match``, and the expiry tests (``timeout``, ``deadline``, ``osd_expiry``, ``sliding_expiry``)
+       unchanged
    * - F1
      - Sliding mode with FB 3, W 8, C 4, BPR 1, an attempt of 12 rounds (48 beats). A window still ends on the beat
        that carries block-row MB - 1, which is beat 28, the detector beat of round 7. Window 0 is handed to the
@@ -370,7 +374,8 @@ testbench (``make test``) unless stated otherwise.
      - Closing an attempt (rules a, b, d, flush, reset) stops its copy in the same cycle, and a buffer is not handed
        to a new job while a copy into it is running. An assertion in the ingest checker forbids a flag write by a
        beat and by the copy to one buffer from different jobs.
-     - ``replay_erasure_more_close`` (rule a, a flush and rule b right after the beat that ends window 0), ingest checker
+     - ``replay_erasure_more_close`` (rule a, a flush and rule b right after the beat that ends window 0), ingest
+       checker
    * - F3
      - W 8, C 1, BPR 1, FB 3, NB 3. The copy out of window j reads 21 words of its buffer at one word a cycle, but
        the buffer is freed when the decoder finishes window j. For a window decided at iteration zero that is the
@@ -382,7 +387,8 @@ testbench (``make test``) unless stated otherwise.
      - A window buffer is free only when the decoder has finished its window and the copy out of it has ended. The
        ingest checker asserts that no copy reads a buffer bound to a later window. A test decodes middle windows
        at iteration zero at the smallest NB with the largest (W - C) FB.
-     - ``replay_erasure_more_copy`` (NB 2 and 3, middle windows decided at iteration zero back to back), ingest checker
+     - ``replay_erasure_more_copy`` (NB 2 and 3, middle windows decided at iteration zero back to back), ingest
+       checker
    * - F4
      - W 2, C 1, BPR 1, FB 1. The only retained flag word of a middle window is word 1, which the beat that ends
        the window writes. A copy that starts in the cycle that beat is taken reads word 1 before the write lands and
