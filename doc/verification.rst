@@ -615,6 +615,35 @@ at seed 1).
      - reduced build, K 6, 4 and 1 on a code of four active columns: every candidate alone, two columns and a
        residual outside the span. The decisions at K 6 and K 4 are 2 cycles apart and those at K 6 and K 1 are 5
        cycles apart, because O(b) is set by the programmed K and not by K'
+   * - ``erasure_latency``
+     - full size, cap 32, K 32, L 4, every job erased and through OSD, jobs every 512 cycles, at BPR 1 with FB 3 and at
+       BPR 8 with FB 24 (32 beats): every decision within 448 cycles and within J(b) + O(b) of TLAST, a flag beat, no
+       timeout, and the counters
+   * - ``erasure_sliding_latency``
+     - full size, BPR 1, FB 3, W 8, C 7, cap 32, K 32, OSD in every window, one round every 64 cycles: every
+       decision within 448 cycles of TLAST, no overrun, the window and OSD counters and the erased-count histogram
+   * - ``erasure_latency_match``
+     - the same job that runs to its cap with FB 0, with flag beats whose bits are all clear and with erased
+       columns, OSD off and on: equal latency from TLAST (design review E4, F13)
+   * - ``erasure_limit``
+     - an erased zero-syndrome job decided at iteration 1, limits 0, 1, 2 and 65,535, every counter and the
+       histogram, and a clear
+   * - ``erasure_frame_errors``, ``erasure_more_rule_a``
+     - early TLAST on each flag beat (rule d, outcome kept), a round index change inside the flag beats (rule b), a
+       missing TLAST (rule e), detector beats without their flag beats, and rule a in place of every flag beat
+   * - ``erasure_reset_flush``
+     - a reset or a flush after one or two beats of round 0 with FB > 0: exactly one frame-error decision, then
+       three jobs decided in order (design review E2)
+   * - ``erasure_off``
+     - commit rule 10 (a source past ROUNDS x FB, ROUNDS x FB above FW_MAX), sources at or above NB ignored, and FB 0
+       written alone: the commit is accepted with every source out of range and the next jobs decode without flags
+       (design review E3)
+   * - ``erasure_code_switch``, ``erasure_more_commit_busy``
+     - commits that change FB (2, 0, 1) while a job is half received, and a commit while a flagged job is in the
+       decoder (STATUS decoder busy at the commit): every job keeps its bank's FB, prior and limit
+   * - ``erasure_backpressure``, ``erasure_first_cycle``
+     - the decision stream stalled and then at random ready with flagged jobs, nothing lost and no timeout, and an
+       access to every new register in the first cycle after reset with their reset values
    * - ``stats_lag``
      - a snapshot and a clear one cycle before, in and one cycle after the cycle in which a decision counts
    * - ``port_reset_one_edge``, ``port_first_cycle_one_edge``
@@ -713,6 +742,19 @@ both registers are refused while a commit waits for a job of the old bank, with 
 that a write of snapshot and clear together snapshots first. ``replay_osd_strobes`` writes both configuration
 registers with every strobe pattern, and commits a K and a cost limit written with partial strobes. The other registers
 are written with every strobe set only.
+
+The erasure-aware priors are replayed bit-exact by sessions of the model: ``replay_erasure_codes`` (bb144, bb90_r2
+and hgp16 with erased columns in logical supports, OSD on and off), ``replay_erasure_geometry`` (BPR 1 and BPR 8, FB 1
+and ROUNDS x FB = FW_MAX), ``replay_erasure_limit`` (the limit at the median count, counters and histogram against
+the model), ``replay_erasure_bins`` (bin shifts 1 and 3), ``replay_erasure_sliding`` (carried flags, OSD on and off),
+``replay_erasure_switch`` (a code switch that changes FB), ``replay_erasure_framing`` (frame errors on flag beats),
+``replay_erasure_off`` (FB 0 written alone), ``replay_erasure_small`` (the field widths of the reduced build, run on
+that build in both simulators), and the sessions of the design review rows: ``replay_erasure_more_close`` (F2),
+``replay_erasure_more_copy`` (F3), ``replay_erasure_more_w2`` (F4), ``replay_erasure_more_high_bits`` (F8),
+``replay_erasure_more_saturate`` (an attempt of 50 windows whose count passes 65,535, limits 65,534 and 65,535),
+``replay_erasure_more_commit`` (a commit with a flagged job in the decoder) and ``replay_erasure_more_flag_rule_a``
+(rule a on flag beats). The model does not predict STATUS while a commit waits for a job in the decoder, nor
+overruns, so those sessions do not read them (known issue model-status-decoding).
 
 ``make header`` compiles the software register header (sw/imb_regs.h) at -std=c11 -Wall -Wextra -pedantic -Werror,
 with static checks of the OSD offsets, fields and reset values against the register map. The header needs C99 or
