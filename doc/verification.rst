@@ -814,6 +814,14 @@ session holds the requested number of decided jobs. Each code is drawn as follow
      - independent column errors with 0 to 6 expected errors, or at a physical error rate of 0.05 or 0.2 in one job of
        ten. The raw outcome is the clean outcome of the predicted correction, that word with one bit flipped, or a
        random word.
+   * - flag beats and erasure sources
+     - FB 0 in two draws of five (half of them with junk in the sources, prior and limit), else FB from 1 to
+       FW_MAX / ROUNDS with enabled sources below NB naming words below ROUNDS x FB and junk in the others. The first
+       code of a session has FB 0 and the second, a sliding code, has flag beats. Some flag words carry bits at and
+       above Z
+   * - erasure prior and limit
+     - prior 0 to 127; limit near a planned job's erased count, 0, 65,535 or a random value. An erased column is in
+       error with probability one half
 
 A prior of -128 had reached the decoder in every CI seed before, but the branch of the posterior unit that loads it
 as -127 was never hit, because the decoder core clamped the prior on its way to that unit as well. The clamp in the
