@@ -65,6 +65,17 @@ def apply(row, tree):
     return True
 
 
+def misplaced(rows):
+    """Rows whose recorded line no longer holds their text, white space folded."""
+    found = []
+    for row in rows:
+        lines = (ROOT / row["file"]).read_text().splitlines()
+        number = int(row["line"]) - 1
+        if not (0 <= number < len(lines) and folded(lines[number]) == folded(row["old"])):
+            found.append(row)
+    return found
+
+
 def designs(tests):
     """File lists and top of every design that the tests compile in the simulator."""
     units = {name: ([filelist], top) for name, filelist, top in runner.UNIT_TESTS}
@@ -140,11 +151,22 @@ def run_row(row, build, vectors, every_test):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--vectors", required=True)
+    parser.add_argument("--build")
+    parser.add_argument("--vectors")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", help="comma-separated row ids")
+    parser.add_argument("--check-lines", action="store_true",
+                        help="only check that every row's line holds its text, and run nothing")
     args = parser.parse_args()
+
+    if args.check_lines:
+        rows = read_rows()
+        for row in misplaced(rows):
+            print(f"{row['id']}  {row['file']}:{row['line']} does not hold its text")
+        print(f"mutants: {len(rows) - len(misplaced(rows))} of {len(rows)} rows at their lines")
+        return 1 if misplaced(rows) else 0
+    if not args.build or not args.vectors:
+        parser.error("--build and --vectors are needed to run rows")
 
     for name in ("IMB_SIM_CMD", "IMB_SIM_ELAB_CMD"):
         if not os.environ.get(name):
