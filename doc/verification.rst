@@ -1020,7 +1020,7 @@ bank with a job in flight never changing, and the unit invariants listed in each
 Planted faults
 --------------
 
-``make mutants`` applies each row of dv/mutants/mutants.tsv (70 one-line faults, the first 30 drawn once with shuf,
+``make mutants`` applies each row of dv/mutants/mutants.tsv (86 one-line faults, the first 30 drawn once with shuf,
 15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree. These are deliberate
 test bugs and never part of the design. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and
 every unit is listed. The equivalence proofs of the surviving rows (dv/mutants/equivalence) run first.
@@ -1247,6 +1247,145 @@ CPU time on the shared machine at load average 20 to 33, and every row ended as 
 compile included. The longest was M35, which ``replay_sliding_errors`` killed only at the watchdog (196 s). Run
 side by side afterwards, its four tests killed it in 82 to 185 s, ``sliding_overrun`` first, which now leads its
 column. The eight rows that are expected to survive make 28 test runs of 4 to 63 s each (499 s in all).
+
+A fourth draw added 16 rows (M71 to M86, 8 in control logic and 8 in data paths) on the lines that the
+erasure-aware priors added or changed (``dv/mutants/draw_mutants.py --append --count 16 --since`` with the last
+commit before the erasure-aware priors). Before the draw, rows M17, M20, M21, M54 and M56 were moved to the lines
+that their text had moved to, and ``dv/mutants/run_mutants.py --check-lines`` now reports every row whose line does
+not hold its text (86 of 86 rows at their lines after the draw). For this draw each unit runs the erasure tests and
+replays, a reduced-build test first: ``erasure_latency_match`` for the core, ``erasure_frame_errors`` for ingest,
+``erasure_off`` for the code store and the register file, and ``erasure_limit`` for the decision unit and the
+statistics. The draw fell on no line of imb_code_store.sv, imb_core_attempt.sv or imb_core_control.sv, so the
+erasure fields of the bank store, the erased-column sum of an attempt and the erased field of the core token have
+no row.
+
+.. list-table:: Rows of the fourth draw
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line
+     - Kind
+     - Fault
+     - Result
+   * - M71
+     - core
+     - imb_core_init.sv:199
+     - control
+     - a window with no negative initial posterior takes the iteration-zero decision even with a nonzero
+       syndrome
+     - killed, ``erasure_latency_match``
+   * - M72
+     - core
+     - imb_core_init.sv:156
+     - data
+     - the erased-column count subtracts each erased lane
+     - killed, ``erasure_latency_match``
+   * - M73
+     - ingest
+     - imb_ingest.sv:571
+     - control
+     - every beat taken, detector beats included, is written as a flag word
+     - killed, ``erasure_frame_errors``
+   * - M74
+     - ingest
+     - imb_ingest.sv:80
+     - data
+     - the framing count of a job starts in the flag phase
+     - killed, ``erasure_frame_errors``
+   * - M75
+     - regfile
+     - imb_regfile.sv:213
+     - control
+     - bin 0 of ERASED_HIST is no longer mapped
+     - killed, ``erasure_off``
+   * - M76
+     - regfile
+     - imb_regfile.sv:60
+     - data
+     - the last ERASED_HIST address lies below the base, so no bin is mapped
+     - killed, ``erasure_off``
+   * - M77
+     - code_store
+     - imb_commit_check.sv:222
+     - control
+     - ROUNDS x FB and the rule 10 enable load in the idle state instead of the first walk step
+     - killed, ``erasure_off``
+   * - M78
+     - code_store
+     - imb_commit_check.sv:221
+     - control
+     - the rule 10 enable flag resets to 1
+     - proved equivalent
+   * - M79
+     - decision
+     - imb_decision.sv:122
+     - control
+     - a decision enters the histograms when it converged or passed its checks
+     - killed, ``erasure_limit``
+   * - M80
+     - decision
+     - imb_decision.sv:103
+     - data
+     - the limit rejects an erased count equal to the limit
+     - killed, ``erasure_limit``
+   * - M81
+     - stats
+     - imb_stats.sv:104
+     - control
+     - STAT_ERASED counts every decision
+     - killed, ``erasure_limit``
+   * - M82
+     - stats
+     - imb_stats.sv:105
+     - data
+     - STAT_ERASED_ACCEPTS counts every accept
+     - killed, ``erasure_limit``
+   * - M83
+     - ingest
+     - imb_ingest.sv:598
+     - control
+     - the flag copy runs only when nothing is left to copy
+     - killed, ``erasure_frame_errors``
+   * - M84
+     - ingest
+     - imb_ingest.sv:270
+     - control
+     - the sliding restart word adds the committed words instead of subtracting them
+     - killed, ``replay_erasure_sliding``
+   * - M85
+     - decision
+     - imb_decision.sv:106
+     - data
+     - the erased-count bin saturates only above 15
+     - proved equivalent
+   * - M86
+     - regfile
+     - imb_regfile.sv:210
+     - data
+     - the read decode of STAT_LIMIT_REJECTS matches every other address instead of its own
+     - killed, ``erasure_off``
+
+M84 survived its first test, ``erasure_frame_errors``, which runs no sliding bank. Run against every erasure test
+and replay, it fails ``replay_erasure_sliding``, ``replay_erasure_small`` and ``erasure_sliding_latency`` and passes
+the other 15. ``replay_erasure_sliding`` killed it soonest (1.3 s) and was placed at the front of its row. M78 and M85 passed all 18
+erasure tests and replays (the ten ``erasure_*`` tests and the eight ``replay_erasure_*`` replays) and are proved
+equivalent to the design by the equivalence method (dv/mutants/equivalence). M78 changes the reset value of the rule
+10 enable flag of the commit check, which is loaded at the first step of every walk and read only at its last step.
+Its proof needs induction depth 10, because the walk is MB_MAX + 1 steps long. M85 makes the erased-count bin
+saturate only above ERASED_HIST_BINS - 1, and at that value the truncated count is the top bin as well. No row of
+this draw is waived, so the waived rows stay at two.
+
+Run alone with their first test and two jobs, before M84's column was changed, the 16 rows took 27 s of wall time
+and 50 s of CPU time (load average 10 to 16).
+
+After the fourth draw, ``make mutants`` (``SIM_JOBS=2``) was run on the whole table on the shared machine (load
+average 9 to 20). It wrote the vectors, ran the 11 equivalence configurations (eight rows and three controls, each
+with its expected result) and ran every row. It ended with 76 killed, 8 equivalent and 2 waived rows, and no row
+survived, failed to build or timed out. Every row of the first three draws ended as before. The run took 440 s of
+wall time and 765 s of CPU time, vectors and proofs included. The test runs of the 16 new rows took 65 s in all
+(21 runs, compile included). Each killed row ran its first test only, and M78 and M85 ran every test of their
+columns (seven runs, 29 s).
 
 Formal proofs
 -------------
