@@ -1403,9 +1403,8 @@ that their text had moved to, and ``dv/mutants/run_mutants.py --check-lines`` no
 not hold its text (86 of 86 rows at their lines after the draw). For this draw each unit runs the erasure tests and
 replays, a reduced-build test first: ``erasure_latency_match`` for the core, ``erasure_frame_errors`` for ingest,
 ``erasure_off`` for the code store and the register file, and ``erasure_limit`` for the decision unit and the
-statistics. The draw fell on no line of imb_code_store.sv, imb_core_attempt.sv or imb_core_control.sv, so the
-erasure fields of the bank store, the erased-column sum of an attempt and the erased field of the core token have
-no row.
+statistics. The draw fell on no line of imb_code_store.sv, imb_core_attempt.sv or imb_core_control.sv, so a fifth
+draw was made on the new and changed lines of those three files alone (``--files``, two rows, M87 and M88).
 
 .. list-table:: Rows of the fourth draw
    :header-rows: 1
@@ -1534,6 +1533,14 @@ survived, failed to build or timed out. Every row of the first three draws ended
 wall time and 765 s of CPU time, vectors and proofs included. The test runs of the 16 new rows took 65 s in all
 (21 runs, compile included). Each killed row ran its first test only, and M78 and M85 ran every test of their
 columns (seven runs, 29 s).
+
+The fifth draw gave no control line, because the changed lines of the three files that the operators can change are
+all data lines. M87 narrows the earlier windows' sum of erased columns to 15 bits in imb_core_attempt.sv:73, and
+M88 inverts the address decode of CFG_ERASURE in imb_code_store.sv:188. ``replay_erasure_more_saturate``, the only
+test whose count passes 32,767, kills M87 and leads its row. ``erasure_off`` kills M88. No line of
+imb_core_control.sv was drawn, so the erased field of the core token has no row of its own (it is checked by the
+core checker's token assertion). The table now has 88 rows: 78 killed, 8 equivalent and 2 waived, the last two
+rows run alone (``dv/mutants/run_mutants.py --only M87,M88``).
 
 Formal proofs
 -------------

@@ -87,11 +87,13 @@ def changed_lines(path, since):
     return numbers
 
 
-def candidates(since=None):
+def candidates(since=None, only=None):
     rows = []
     for unit, patterns in UNITS.items():
         files = sorted({p for pat in patterns for p in (ROOT / "rtl").glob(pat)})
         for path in files:
+            if only and path.name not in only:
+                continue
             allowed = changed_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 if allowed is not None and number not in allowed:
@@ -131,6 +133,7 @@ def main():
     parser.add_argument("--seed", default="imb-mutants")
     parser.add_argument("--append", action="store_true")
     parser.add_argument("--since", help="draw only lines new or changed since this commit")
+    parser.add_argument("--files", nargs="*", default=[], help="draw only from these RTL files")
     parser.add_argument("--tests", nargs="*", default=[],
                         help="UNIT=TESTS pairs that replace a unit's tests for this draw")
     args = parser.parse_args()
@@ -144,7 +147,7 @@ def main():
         existing = TABLE.read_text().splitlines()[1:]
     taken = {tuple(line.split("\t")[2:4]) for line in existing}
 
-    pool = [r for r in candidates(args.since) if (r[1], str(r[2])) not in taken]
+    pool = [r for r in candidates(args.since, args.files) if (r[1], str(r[2])) not in taken]
     keyed = {f"{r[1]}:{r[2]}": r for r in pool}
 
     # one control and one data line per unit first, then the rest from the whole pool
