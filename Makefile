@@ -105,7 +105,8 @@ FORMAL_FIRST := core_order.order latency_osd.prove_z2 core_order_osd.progress co
                 core_idle_osd.join osd.solved core_order.progress core_idle_osd.idle ingest_handoff.prove \
                 latency_osd.cover_z3 latency.prove_z4 latency_osd.cover_z2 latency_osd.cover_z4 store_hold.prove \
                 core_idle_osd.cover core_idle.prove latency.prove_z2 latency.prove_z3 converged_osd.bmc_z4 \
-                converged_osd.bmc_z3 converged.bmc_z4 converged.bmc_z3 converged_osd.bmc_z2
+                converged_osd.bmc_z3 converged.bmc_z4 converged.bmc_z3 converged_osd.bmc_z2 prior.bmc_z4 prior.bmc_z3 \
+                prior.bmc_z2
 FORMAL_ORDER := $(filter $(FORMAL_TASKS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: $(FORMAL_FILES:%=formal-%) $(FORMAL_TASKS:%=formal-%)

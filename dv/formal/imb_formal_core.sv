@@ -1,7 +1,7 @@
 module imb_formal_core
   import imb_pkg::*;
 #(
-    // 0 job order, 1 converged syndrome, 2 latency bound, 3 idle state
+    // 0 job order, 1 converged syndrome, 2 latency bound, 3 idle state, 4 initial posterior
     parameter int unsigned PROPERTY = 0,
     // 1 drives the fixed test code into both banks, 0 any valid constant bank
     parameter bit FIXED_CODE = 1'b1,
@@ -18,13 +18,16 @@ module imb_formal_core
     parameter bit OSD = 1'b0,
     parameter int unsigned TEST_K = 5,
     // 1 assumes the idle rules, which the idle tasks prove in the same environment
-    parameter bit IDLE_LEMMAS = 1'b0
+    parameter bit IDLE_LEMMAS = 1'b0,
+    // lifting size of every bank with FIXED_CODE 0, 0 for any
+    parameter int unsigned BANK_Z = 0
 ) (
     input logic                                 clk_i,
     input bank_cfg_array_t                      free_cfg_i,
     input job_desc_t                            ingest_core_desc_i,
     input logic                                 ingest_core_desc_valid_i,
     input window_syndrome_t [      WINDOWS-1:0] ingest_core_syndrome_i,
+    input flag_words_t                          free_flags_i,
     input logic             [    LLR_ROW_W-1:0] store_core_llr_rdata_i,
     input logic             [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i,
     input logic             [      WINDOWS-1:0] decision_core_expired_i,
@@ -41,6 +44,7 @@ module imb_formal_core
   localparam int unsigned PROPERTY_CONVERGED = 1;
   localparam int unsigned PROPERTY_LATENCY = 2;
   localparam int unsigned PROPERTY_IDLE = 3;
+  localparam int unsigned PROPERTY_PRIOR = 4;
   localparam int unsigned HELD_W = 2;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned CARRY_COUNT_W = MB_W;
@@ -96,6 +100,21 @@ module imb_formal_core
   localparam bank_cfg_t TEST_CODE = test_code(1'b0);
   localparam bank_cfg_t TEST_CODE_SLIDING = test_code(SLIDING);
 
+  // commit rule 10
+  function automatic logic erasure_valid(bank_cfg_t cfg);
+    logic ok;
+    int unsigned words;
+    words = int'(cfg.geometry.rounds) * int'(cfg.erasure.flag_beats);
+    ok = (cfg.erasure.flag_beats == '0) || (words <= FW_MAX);
+    for (int col = 0; col < NB_MAX; col++) begin
+      if ((cfg.erasure.flag_beats != '0) && (col < int'(cfg.geometry.nb))
+          && cfg.erasure.source[col].enable) begin
+        ok = ok && (int'(cfg.erasure.source[col].word) < words);
+      end
+    end
+    return ok;
+  endfunction
+
   // commit rules of the interface specification, cap limited for the proof
   function automatic logic bank_valid(bank_cfg_t cfg);
     logic ok;
@@ -138,7 +157,7 @@ module imb_formal_core
     for (int col = 0; col < NB_MAX; col++) begin
       ok = ok && (weight[col] <= (MB_W + 1)'(COL_WEIGHT_MAX));
     end
-    return ok;
+    return ok && erasure_valid(cfg);
   endfunction
 
   // O(b), from the start of the pass to its result
@@ -198,6 +217,7 @@ module imb_formal_core
     for (int bank = 0; bank < BANKS; bank++) begin
       if (FIXED_CODE) begin
         store_cfg[bank] = (bank == 1) ? TEST_CODE_SLIDING : TEST_CODE;
+        store_cfg[bank].erasure = started_q ? cfg_last_q[bank].erasure : free_cfg_i[bank].erasure;
       end else begin
         store_cfg[bank] = started_q ? cfg_last_q[bank] : free_cfg_i[bank];
       end
@@ -210,11 +230,20 @@ module imb_formal_core
     if (!FIXED_CODE) begin
       assume (bank_valid(store_cfg[0]));
       assume (bank_valid(store_cfg[1]));
+      if (BANK_Z != 0) begin
+        assume (store_cfg[0].geometry.z == Z_W'(BANK_Z));
+        assume (store_cfg[1].geometry.z == Z_W'(BANK_Z));
+      end
+    end else begin
+      assume (erasure_valid(store_cfg[0]));
+      assume (erasure_valid(store_cfg[1]));
     end
   end
 
   // unit under proof with the confidence unit as its partner, and OSD as a timed model
   logic                         core_ingest_desc_ready;
+  flag_words_t   [ WINDOWS-1:0] flags_q;
+  flag_words_t   [ WINDOWS-1:0] core_flags;
   window_event_t                core_ingest_release;
   carry_write_t                 core_ingest_carry;
   logic          [CYCLES_W-1:0] core_ingest_remaining;
@@ -253,6 +282,7 @@ module imb_formal_core
       .store_job_cycles_i         (store_job_cycles),
       .core_store_llr_req_o       (core_store_llr_req),
       .store_core_llr_rdata_i     (store_core_llr_rdata_i),
+      .ingest_core_flags_i        (core_flags),
       .core_conf_start_o          (core_conf_start),
       .conf_core_result_i         (conf_core_result),
       .conf_core_post_col_i       (conf_core_post_col),
@@ -329,6 +359,18 @@ module imb_formal_core
   assign desc_take = ingest_core_desc_valid_i && core_ingest_desc_ready;
   assign token_take = core_decision_token_valid && decision_core_token_ready_i;
   assign window_release = core_ingest_release.valid;
+
+  // flag words, free at the take of a window and held while it is in the core
+  always_comb begin
+    for (int window = 0; window < WINDOWS; window++) begin
+      core_flags[window] = (desc_take && (ingest_core_desc_i.window == WIN_W'(window)))
+                         ? free_flags_i : flags_q[window];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flags_q <= core_flags;
+  end
 
   always_comb begin
     if (READY_ALWAYS) begin
@@ -707,6 +749,8 @@ module imb_formal_core
         cover (watch_hit && watch_desc.middle && (carry_rows(decode_cfg) == CARRY_COUNT_W'(2)));
         cover (watch_hit && token_take && watch_after_middle_q
                && (core_decision_token.status == STATUS_DECODED));
+        cover (watch_hit && token_take && (core_decision_token.status == STATUS_DECODED)
+               && (core_decision_token.erased != '0));
       end
     end
 
@@ -790,6 +834,8 @@ module imb_formal_core
         cover (watch_hit && watch_desc.middle);
         cover (watch_hit && !watch_desc.middle && watch_after_middle_q
                && (core_decision_token.status == STATUS_DECODED));
+        cover (watch_hit && token_take && (core_decision_token.status == STATUS_DECODED)
+               && (core_decision_token.erased != '0));
       end
     end
 
@@ -799,6 +845,80 @@ module imb_formal_core
           cover (watch_hit && token_take && core_decision_token.osd);
           cover (watch_hit && watch_desc.middle && u_core.u_core_osd.solved_q);
         end
+      end
+    end
+  end
+
+  if (PROPERTY == PROPERTY_PRIOR) begin : g_prior
+    bank_cfg_t            decode_cfg;
+    lane_mask_t           decode_lanes;
+    erasure_source_t      source;
+    logic                 prior_check_q;
+    logic       [COL_W-1:0] prior_col_q;
+    lane_mask_t           prior_erased_q;
+    lane_mask_t           prior_lanes_q;
+    post_t                prior_value_q;
+    post_word_t           prior_word;
+
+    assign decode_cfg = store_cfg[decode_bank_q];
+    assign source = decode_cfg.erasure.source[core_store_llr_req.col];
+
+    always_comb begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        decode_lanes[lane] = (Z_W'(lane) < decode_cfg.geometry.z);
+      end
+    end
+
+    // The read data of the table comes one cycle after the request, with
+    // the initialization write of that column.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        prior_check_q <= 1'b0;
+        prior_col_q <= '0;
+        prior_erased_q <= '0;
+        prior_lanes_q <= '0;
+        prior_value_q <= '0;
+      end else begin
+        prior_check_q <= core_store_llr_req.valid;
+        if (core_store_llr_req.valid) begin
+          prior_col_q <= core_store_llr_req.col;
+          prior_erased_q <= '0;
+          if ((decode_cfg.erasure.flag_beats != '0) && source.enable
+              && (int'(source.word) < FW_MAX)) begin
+            prior_erased_q <= core_flags[decode_window_q][source.word] & decode_lanes;
+          end
+          prior_lanes_q <= decode_lanes;
+          prior_value_q <= post_t'(decode_cfg.erasure.prior);
+        end
+      end
+    end
+
+    // erased lane the prior, active lane the table, inactive lane 0
+    always_comb begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if (prior_erased_q[lane]) begin
+          prior_word[lane] = prior_value_q;
+        end else if (prior_lanes_q[lane]) begin
+          prior_word[lane] = post_t'(store_core_llr_rdata_i[lane*LLR_W+:LLR_W]);
+        end else begin
+          prior_word[lane] = '0;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (!prior_check_q || (u_core.init_post_write.valid
+                                   && (u_core.init_post_write.col == prior_col_q)
+                                   && (u_core.init_post_write.word == prior_word)));
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        cover (prior_check_q && (prior_erased_q != '0) && (prior_erased_q != prior_lanes_q));
+        cover (token_take && (core_decision_token.status == STATUS_DECODED)
+               && (core_decision_token.erased != '0));
       end
     end
   end
