@@ -136,7 +136,11 @@ module imb_formal_core_mirror_sva
     input logic             [ NB_MAX-1:0]               post_we,
     input logic             [   NB_W-1:0]               job_nb,
     input conf_start_t                                  core_conf_start_o,
-    input conf_result_t                                 conf_core_result_i
+    input conf_result_t                                 conf_core_result_i,
+    input table_req_t                                   core_store_llr_req_o,
+    input logic             [LLR_ROW_W-1:0]             store_core_llr_rdata_i,
+    input flag_words_t      [  WINDOWS-1:0]             ingest_core_flags_i,
+    input post_init_t                                   init_post_write
 );
 
   localparam int unsigned QUEUE_DEPTH = 4;
@@ -413,6 +417,56 @@ module imb_formal_core_mirror_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(core_conf_start_o.valid && conf_core_result_i.valid));
 
+  // initial posterior, checked against the table data that comes with the write
+  erasure_source_t            prior_source;
+  logic                       prior_check_q;
+  logic       [    COL_W-1:0] prior_col_q;
+  lane_mask_t                 prior_erased_q;
+  lane_mask_t                 prior_lanes_q;
+  post_t                      prior_value_q;
+  post_word_t                 prior_word;
+
+  assign prior_source = decode_cfg.erasure.source[core_store_llr_req_o.col];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prior_check_q <= 1'b0;
+      prior_col_q <= '0;
+      prior_erased_q <= '0;
+      prior_lanes_q <= '0;
+      prior_value_q <= '0;
+    end else begin
+      prior_check_q <= core_store_llr_req_o.valid;
+      if (core_store_llr_req_o.valid) begin
+        prior_col_q <= core_store_llr_req_o.col;
+        prior_erased_q <= '0;
+        if ((decode_cfg.erasure.flag_beats != '0) && prior_source.enable
+            && (int'(prior_source.word) < FW_MAX)) begin
+          prior_erased_q <= ingest_core_flags_i[decode_window_q][prior_source.word] & decode_lanes;
+        end
+        prior_lanes_q <= decode_lanes;
+        prior_value_q <= post_t'(decode_cfg.erasure.prior);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      if (prior_erased_q[lane]) begin
+        prior_word[lane] = prior_value_q;
+      end else if (prior_lanes_q[lane]) begin
+        prior_word[lane] = post_t'(store_core_llr_rdata_i[lane*LLR_W+:LLR_W]);
+      end else begin
+        prior_word[lane] = '0;
+      end
+    end
+  end
+
+  a_prior_merge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prior_check_q |-> init_post_write.valid && (init_post_write.col == prior_col_q)
+                      && (init_post_write.word == prior_word));
+
 endmodule
 
 module imb_formal_store_mirror_sva
@@ -633,7 +687,8 @@ bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
                || ((u_control.state_q == CORE_TOKEN) && (u_control.token_q.status == STATUS_DECODED))),
     .init_wr_valid_q(u_init.init_wr_valid_q),
     .post_we(u_posterior.post_we),
-    .job_nb(u_control.job_cfg_q.geometry.nb)
+    .job_nb(u_control.job_cfg_q.geometry.nb),
+    .init_post_write(init_post_write)
 );
 
 bind imb_code_store imb_formal_store_mirror_sva u_formal_store_mirror_sva (
