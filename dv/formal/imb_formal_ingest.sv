@@ -83,6 +83,7 @@ module imb_formal_ingest
   job_desc_t                          ingest_core_desc;
   logic                               ingest_core_desc_valid;
   window_syndrome_t [    WINDOWS-1:0] ingest_core_syndrome;
+  flag_words_t      [    WINDOWS-1:0] ingest_core_flags;
   close_event_t                       ingest_decision_close;
   ingest_event_t                      ingest_event;
 
@@ -106,6 +107,7 @@ module imb_formal_ingest
       .ingest_core_desc_valid_o(ingest_core_desc_valid),
       .core_ingest_desc_ready_i(core_ingest_desc_ready_i),
       .ingest_core_syndrome_o  (ingest_core_syndrome),
+      .ingest_core_flags_o     (ingest_core_flags),
       .core_ingest_release_i   (core_ingest_release_i),
       .core_ingest_carry_i     (core_ingest_carry_i),
       .ingest_decision_close_o (ingest_decision_close),
@@ -190,6 +192,7 @@ module imb_formal_ingest
   logic       desc_lanes_clear;
   logic [WINDOWS-1:0] window_stable;
   window_syndrome_t [WINDOWS-1:0] syndrome_last_q;
+  flag_words_t [WINDOWS-1:0] flags_last_q;
 
   assign desc_cfg = free_cfg_i[ingest_core_desc.bank];
 
@@ -211,11 +214,13 @@ module imb_formal_ingest
 
   always_ff @(posedge clk_i) begin
     syndrome_last_q <= ingest_core_syndrome;
+    flags_last_q <= ingest_core_flags;
   end
 
   always_comb begin
     for (int window = 0; window < WINDOWS; window++) begin
-      window_stable[window] = (ingest_core_syndrome[window] == syndrome_last_q[window]);
+      window_stable[window] = (ingest_core_syndrome[window] == syndrome_last_q[window])
+                              && (ingest_core_flags[window] == flags_last_q[window]);
     end
   end
 
@@ -245,12 +250,66 @@ module imb_formal_ingest
     end
   end
 
+  // flag beats and the flag copy
+  logic             beat_flag_q;
+  logic             beat_window_q;
+  logic             carry_into_q;
+  bank_cfg_t        beat_cfg;
+  logic [FB_W-1:0]  beat_flags;
+  int unsigned      beat_words;
+
+  assign beat_cfg = free_cfg_i[u_ingest.beat_bank];
+  assign beat_flags = beat_cfg.erasure.flag_beats;
+  assign beat_words = int'(beat_cfg.geometry.rounds) * int'(beat_flags);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_flag_q <= 1'b0;
+      beat_window_q <= 1'b0;
+      carry_into_q <= 1'b0;
+    end else begin
+      beat_flag_q <= u_ingest.take_beat && u_ingest.beat_flag;
+      beat_window_q <= u_ingest.take_window;
+      carry_into_q <= core_ingest_carry_i.valid
+                      && (core_ingest_carry_i.window == u_ingest.take_window);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // a round is BPR detector beats and FB flag beats
+      assert (!(u_ingest.slice_ingest_valid && u_ingest.beat_flagged)
+              || ((int'(u_ingest.beat_flag_last) + 1 == int'(beat_flags))
+                  && (int'(u_ingest.beat_word_last) + 1 == beat_words)));
+      assert (!u_ingest.slice_ingest_valid || (u_ingest.beat_flagged == (beat_flags != '0)));
+      assert (!u_ingest.beat_flag || u_ingest.beat_flagged);
+      assert (!(u_ingest.take_beat && u_ingest.beat_flag)
+              || (u_ingest.beat_word <= u_ingest.beat_word_last));
+      // the copy ends before the hand-off and never meets a flag beat
+      assert (!(u_ingest.desc_push && !u_ingest.close_desc.frame_error && u_ingest.copy_active)
+              || (u_ingest.copy_window_q != u_ingest.close_desc.window));
+      assert (!(u_ingest.copy_active && u_ingest.take_beat && u_ingest.beat_flag)
+              || ((u_ingest.take_window == u_ingest.copy_window_q)
+                  && (u_ingest.beat_word != u_ingest.copy_write_q)));
+    end
+  end
+
+  // a flag beat leaves the syndrome buffer as it was
+  always_comb begin
+    if (rst_ni && started_q && beat_flag_q && !carry_into_q) begin
+      assert (ingest_core_syndrome[beat_window_q] == syndrome_last_q[beat_window_q]);
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       cover (desc_take && attempt_open_q && !ingest_core_desc.frame_error
              && !ingest_core_desc.middle);
       cover (desc_take && attempt_open_q && ingest_core_desc.middle);
       cover (ingest_event.overrun);
+      cover (desc_take && !ingest_core_desc.frame_error && (desc_cfg.erasure.flag_beats != '0)
+             && (ingest_core_flags[ingest_core_desc.window] != '0));
+      cover (u_ingest.copy_active && (u_ingest.copy_data != '0));
     end
   end
 
