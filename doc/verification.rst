@@ -1545,7 +1545,10 @@ rows run alone (``dv/mutants/run_mutants.py --only M87,M88``).
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6, K_MAX 6). The same
+``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6, K_MAX 6). The core
+harnesses take the erasure fields of both banks freely within commit rule 10 (FB 0 included) and give each window
+flag words that are free when the core takes its descriptor and held while the window is in the core, so every core
+proof covers the erasure-aware priors. The same
 properties are written as concurrent SVA in dv/sva/imb_formal_mirror_sva.sv and run in every top-level test. The
 assumptions of each harness are listed in Formal proofs (Environment).
 
@@ -1610,7 +1613,15 @@ assumptions of each harness are listed in Formal proofs (Environment).
      - descriptors alternate windows, a middle window and a window that follows one are presented only when the
        decoder holds no window, a middle descriptor is no frame error and has outcome 0, the zero-syndrome flag matches
        the window, and a window held by the decoder does not change
-     - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode
+     - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode and with FB 0. With flag
+       beats the same rules and the flag rules (flag words of a held window stable, a flag beat in range and leaving
+       the syndrome buffer unchanged, the sliding copy ended before hand-off and never writing the word of a flag
+       beat) are bounded at depth 16 (task ``bmc_flags``), and proved in full in ``make formal-extra``
+   * - ``prior``
+     - at every posterior initialization write an erased lane holds the erasure prior, an active lane the table
+       value and an inactive lane 0
+     - bounded at depth 24 (the first initialization pass after reset) at Z 2, 3 and 4, any valid bank with any
+       flag words
 
 Every task passed in the final run of ``.ci/run`` on the design with OSD (46 tasks, 11,515 s of CPU time), five of
 them over the limit of 8 minutes of process time for a task of ``make formal``. After the changes listed in Formal
@@ -1618,7 +1629,11 @@ proofs (Run time), the full convergence proof at Z 3 and the order proof with OS
 formal-extra``, with bounded forms in ``make formal``. In a measurement of every task from the command line, at most
 two at a time on the shared 8-core machine, all 46 tasks passed in 3,009 s of process time in all, the longest in 321
 s (``core_order`` task ``order``). In the CI script runs on the merged design (CI run time) all 46 tasks passed
-with 3,110 s of CPU time at 8 cores and 3,109 s at 2 cores, the longest in 433 s and 262 s.
+with 3,110 s of CPU time at 8 cores and 3,109 s at 2 cores, the longest in 433 s and 262 s. With the erasure-aware
+priors, ``make formal`` has 52 tasks, which passed in 2,048 s of process time at most three at a time on the shared
+machine, the longest in 379 s (``core_order`` task ``order``). The full latency proof with OSD at Z 2 took 839 s
+with the erasure fields free and runs in ``make formal-extra`` with the other full latency proofs with OSD, its
+bounded task staying in ``make formal``.
 
 Coverage
 --------
