@@ -1587,9 +1587,9 @@ assumptions of each harness are listed in Formal proofs (Environment).
    * - ``latency_osd``
      - as ``latency`` with OSD enabled, within J(b) + O(b) for a job or final window and T(b) + O(b) - 2 for a middle
        window, with the post-processor replaced by a model that answers O(b) cycles after each start
-     - full proof (abc pdr after the constant sweep) at Z 2 and bounded at depth 90 (the first window after reset) at
-       Z 2, 3 and 4, on the fixed sliding test code with OSD. The full proofs at Z 2, 3 and 4 run in ``make
-       formal-extra``.
+     - bounded at depth 90 (the first window after reset) at Z 2, 3 and 4, on the fixed sliding test code with OSD.
+       The full proofs (abc pdr after the constant sweep) at Z 2, 3 and 4 run in ``make formal-extra``, where the one
+       at Z 2 passed with the erasure fields free.
    * - ``core_order_osd``
      - the order property of ``core_order`` with OSD frames, and a release within J(b) + O(b) or the window time plus
        O(b), post-processor as in ``latency_osd``
