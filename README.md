@@ -121,16 +121,22 @@ changes below, which the specification states:
 | Post-processor: job period at that setting | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `osd_period`) |
 | Post-processor in sliding-window mode: worst latency from an attempt's last beat, full size, BPR 1, W 8, C 7, cap 32, K 32, L 4, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 399 cycles, no overrun | `make test` (test `osd_sliding_latency`) |
 | Iteration length at full size with the post-processor enabled | 8 cycles, unchanged | 8 cycles | `make test` (test `osd_iteration`) |
+| Erasure-aware priors: worst decision latency from TLAST (a flag beat) at full size, cap 32, K 32, L 4, every job erased and through OSD, jobs every 512 cycles, at BPR 1 with FB 3 and at BPR 8 with FB 24 | 448 cycles | 399 cycles at both settings (J(b) + O(b) = 420) | `make test` (test `erasure_latency`) |
+| Erasure-aware priors in sliding-window mode: worst latency from TLAST, full size, BPR 1, FB 3, W 8, C 7, cap 32, K 32, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 399 cycles, no overrun | `make test` (test `erasure_sliding_latency`) |
+| Latency of an erased job against the same job without flags (a job that runs to its cap) | equal | equal: 53, 53 and 53 cycles without flags, with clear flags and erased (OSD off), 81, 81 and 81 (OSD on) | `make test` (test `erasure_latency_match`) |
 | Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 256,453 cells, 26,900 registers | `make synth SYNTH_TOP=imb_osd` |
-| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.184 ns to spare (see known issue `timing`) | `make synth` |
-| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.184 ns to spare (post-processor, the selection's key store, `u_osd.u_select.record_q` to `record_q`) | `make synth` |
-| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.53 ns (`paddr_i` to the APB read data register) and 3.91 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
-| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 3.64 ns (the selection's threshold search, `u_osd.u_select.threshold_q` to `ties_left_q`), the check-node groups next at 3.58 ns (see known issue `timing`) | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.075 ns to spare (see known issue `timing`) | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.075 ns to spare (ingest, the output descriptor queue's read pointer to a flag word's write enable, `u_ingest.u_desc_fifo.read_ptr_q` to `u_ingest.flags_q`) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.245 ns (`paddr_i` to the APB read data register) and 3.049 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 4.41 ns (the selection's threshold search, `u_osd.u_select.threshold_q` to `ties_left_q`; see known issue `timing`) | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
-| Cells and area at full size | none stated | 1,383,999 cells, 86,445 registers, 18.06 mm2 | `make synth` |
+| Cells and area at full size | none stated | 1,415,419 cells, 91,490 registers, 18.50 mm2 (1,383,999 cells, 86,445 registers and 18.06 mm2 before the erasure-aware priors) | `make synth` |
+| Cells of the erasure-aware priors (difference of two full-size runs) | about 20,000 to 25,000 cells, under 2% of the block (plan) | 31,420 cells (2.3%) and 5,045 registers, above the plan's estimate (known issue `area`) | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
+| Erasure-aware priors (every column erased with probability p, an erased column in error with probability one half, exact flags, erasure prior 0, limit off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | bb144 within 10% at every rate (worst -7.6%); hgp16 failure rate within 10%, acceptance missed at p = 0.015 (-12.1%) and p = 0.02 (-17.8%) (known issue `compare-erasure`) | `make compare` |
+| Erasure-aware priors against flags ignored, same patterns, fixed point | none stated | acceptance up and accepted-frame failure rate down at every point, for example bb144 at p = 0.05: 2,008 to 6,226 accepted, failure rate 0.159 to 0.069 | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (1,668 and 987), 99.8% and 99.6% on the full-size build alone, 86 of 86 cover properties hit | `make coverage` |
 | CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | 1,246 s (21 minutes), every target passed | `.ci/run` (build/times.txt) |
 | CPU time of each CI target, 8 cores | none stated | lint 60 s, vectors 142 s, test 1,000 s, mutants 706 s, formal 3,110 s, coverage 4,256 s | `.ci/run` (build/times.txt) |
