@@ -160,7 +160,7 @@ GATE_MODELS = $(IHP_CELLS)/sg13g2_stdcell/verilog/sg13g2_udp.v \
               $(IHP_CELLS)/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
               $(IHP_CELLS)/sg13g2_sram/verilog/RM_IHPSG13_1P_64x64_c2_bm_bist.v \
               $(IHP_CELLS)/sg13g2_sram/verilog/RM_IHPSG13_1P_core_behavioral_bm_bist.v
-GATE_TEST ?= replay_random_hgp,replay_osd_layout,replay_osd_sliding,replay_osd_fail
+GATE_TEST ?= replay_random_hgp,replay_osd_layout,replay_osd_sliding,replay_osd_fail,replay_erasure_codes,replay_erasure_bins
 
 pnr:
 	$(MAKE) --no-print-directory pnr-synth
