@@ -915,4 +915,9 @@ module imb_core_sva
     init_core_status.done && job_q.zero_syndrome
     && (window_erased_seen_q || (prior_check_q && (prior_erased_q != '0))));
 
+  c_erased_zero_syndrome_run :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    token_first && job_q.zero_syndrome && (window_erased_q != '0)
+    && (core_decision_token_o.status == STATUS_DECODED) && (core_decision_token_o.iterations == ITER_W'(1)));
+
 endmodule
