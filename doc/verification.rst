@@ -1433,6 +1433,29 @@ the rest on the reduced build), runs the unit testbenches, merges the results, s
 the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
 lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
 
+.. list-table:: Coverage of the design with the erasure-aware priors (``make coverage``, seed 1, random seeds 1 to 8)
+   :header-rows: 1
+
+   * - Runs
+     - Lines
+     - Branches
+   * - merged: reduced build, full-size build and unit testbenches
+     - 100% (1,810 of 1,810)
+     - 99.9% (1,048 of 1,049)
+   * - full-size build alone (62 runs)
+     - 99.8% (1,806 of 1,810)
+     - 99.5% (1,044 of 1,049)
+
+All 132 runs passed. The one branch missed is the saturation of an attempt's erased-column count at 65,535 in
+rtl/imb_core_attempt.sv. It can be reached, because an attempt has no bound on its windows, but no test makes such an
+attempt (known issue ``coverage-erased-saturation``). The figures were measured with ``--jobs 3`` on the shared
+8-core machine at a load of 5 to 28. One assertion of the register-file checker, the read of the erased-count
+histogram, stops the Verilator build as it stands (known issue ``verilator-erased-hist``), so it was run with the
+histogram word taken through a signal of its own, as the OSD histogram reads are. ``make coverage`` then took 1,494 s
+of wall time and 3,672 s of CPU time, the model and random vectors included, against 4,931 s of CPU time for the
+coverage step of the 2-core CI run below. The full-size Verilator build took 482 s of wall time and each random seed
+220 to 260 s. The run on two cores was not repeated.
+
 .. list-table:: Coverage of the design with the post-processor (``make coverage`` in ``.ci/run``, seed 1, random seeds 1 to 8)
    :header-rows: 1
 
@@ -1451,7 +1474,12 @@ now has more scored lines than before (1,597 lines and 955 branches), because th
 modules and the selection has new stages and enables. The 2-core run took 4,390 s of wall time for coverage, 1,836 s
 of it for the full-size Verilator build beside the proofs.
 
-dv/coverage_waivers.txt holds nine exclusions. The seven of the sliding-window release name the same statements as
+dv/coverage_waivers.txt holds nine exclusions, none of them for the erasure-aware priors. With the new fields of
+the code store and the decoder core, the constant reset function, the default arm of the commit state, the recovery
+arm of the core state and the remaining-time saturation moved down by one to six lines, and their exclusions follow
+them.
+
+The exclusions of the design with the post-processor were as follows. The seven of the sliding-window release name the same statements as
 before at their lines in the design with the post-processor. The recovery arm of the decoder core's state register
 now stands for code 7 alone, because the OSD state is the seventh named state, and the bound of the remaining-time
 sum includes O(b) at the largest field values (1,176 cycles a term). The two new exclusions are the odd-width fold of
@@ -1520,6 +1548,99 @@ costs 0, so x0 wins each tie. It is reached by the OSD model replays (``replay_o
 
 The cover of a check-node clear with layers in flight was replaced by an assertion that no clear meets a layer in
 flight, because the core starts a job only with an empty pipeline (the ``core_idle`` proof).
+
+All 106 cover properties of the checkers were hit in the run of the erasure-aware priors (``make coverage``, the
+first table above), 20 of them new with the feature. They are listed below with their hits in the merged data and the
+runs that reach them. The four unnamed ones are given by their event and checker.
+
+.. list-table:: Cover properties of the erasure-aware priors
+   :header-rows: 1
+
+   * - Cover property
+     - Event
+     - Hits
+     - Reached by
+   * - ``c_erased_middle_window``
+     - a middle window ends with an erased column counted
+     - 994
+     - random seeds 1 to 8, ``erasure_sliding_latency``, ``replay_erasure_sliding``, ``replay_erasure_small``
+   * - ``c_erased_final_window``
+     - the final window of an attempt with middle windows is decoded with an erased column counted
+     - 320
+     - the same runs as ``c_erased_middle_window``
+   * - ``c_erased_zero_syndrome``
+     - initialization ends on a zero-syndrome window that has an erased column
+     - 116
+     - ``erasure_first_cycle``, ``erasure_limit``, random seeds and others
+   * - ``c_erased_zero_syndrome_run``
+     - such a window is decided as decoded after iteration 1
+     - 56
+     - ``erasure_first_cycle``, ``erasure_limit``, ``erasure_code_switch``, ``replay_erasure_geometry`` and others
+   * - ``c_limit_reject``
+     - a decoded result is rejected by the limit
+     - 307
+     - random seeds 1 to 8, ``erasure_limit``, ``replay_erasure_limit``, ``replay_erasure_off``
+   * - ``c_limit_reject_of_accept``
+     - a result that the other rules accept is rejected by the limit
+     - 33
+     - ``erasure_limit``, ``replay_erasure_limit``, ``replay_erasure_off``, random seeds 2, 3 and 8
+   * - ``c_erased_accept``
+     - an accepted decision beat has the erased bit
+     - 202
+     - ``replay_erasure_bins``, ``replay_erasure_codes`` and others
+   * - full flag window (imb_ingest_sva)
+     - a window of ROUNDS x FB = FW_MAX flag words closes without a frame error
+     - 284
+     - ``erasure_latency``, ``erasure_sliding_latency``, ``replay_erasure_geometry``, ``replay_erasure_sliding``,
+       ``replay_erasure_small``, six random seeds
+   * - carried flag word (imb_ingest_sva)
+     - a non-zero flag word is copied into the next window of an attempt
+     - 7,228
+     - random seeds 1 to 8, ``replay_erasure_sliding``, ``replay_erasure_small``
+   * - ``c_erasure_accepted``
+     - a commit with FB above 0 is accepted
+     - 121
+     - ``erasure_first_cycle`` and others
+   * - ``c_erasure_refused_alone``
+     - a commit is refused by rule 10 alone
+     - 10
+     - ``erasure_off``, ``replay_erasure_framing``, ``replay_erasure_off``, random seeds 1, 4, 5 and 7
+   * - ``c_erasure_off_accepted``
+     - a commit with FB 0 is accepted although an enabled source names a word out of range
+     - 27
+     - ``erasure_off``, ``erasure_code_switch``, random seeds
+   * - ``c_erasure_written``
+     - CFG_ERASURE is written with every byte strobe
+     - 169
+     - ``erasure_first_cycle`` and others
+   * - ``c_erasure_source_written``
+     - the source entry of block-column NB_MAX - 1 is written in its two low bytes
+     - 141
+     - ``erasure_first_cycle`` and others
+   * - ``c_erasure_source_ignored``
+     - a source entry at or above NB_MAX is written and ignored
+     - 2
+     - ``erasure_off``, ``replay_erasure_small``
+   * - ``c_limit_reject_counted``
+     - STAT_LIMIT_REJECTS counts a decision
+     - 307
+     - as ``c_limit_reject``
+   * - ``c_erased_accept_counted``
+     - STAT_ERASED_ACCEPTS counts a decision
+     - 202
+     - as ``c_erased_accept``
+   * - ``c_erased_last_bin``
+     - the last bin of the erased-count histogram counts a decision
+     - 368
+     - random seeds 1 to 8, ``erasure_latency``, ``replay_erasure_codes`` and four other replays
+   * - histogram read (imb_regfile_sva)
+     - a bin of the erased-count histogram is read
+     - 1,017
+     - ``erasure_first_cycle`` and others
+   * - limit-reject read (imb_regfile_sva)
+     - STAT_LIMIT_REJECTS is read
+     - 66
+     - ``erasure_first_cycle`` and others
 
 Sign-off
 --------
