@@ -1453,8 +1453,10 @@ attempt (known issue ``coverage-erased-saturation``). The figures were measured 
 histogram, stops the Verilator build as it stands (known issue ``verilator-erased-hist``), so it was run with the
 histogram word taken through a signal of its own, as the OSD histogram reads are. ``make coverage`` then took 1,494 s
 of wall time and 3,672 s of CPU time, the model and random vectors included, against 4,931 s of CPU time for the
-coverage step of the 2-core CI run below. The full-size Verilator build took 482 s of wall time and each random seed
-220 to 260 s. The run on two cores was not repeated.
+coverage step of the 2-core CI run (CI run time). The full-size Verilator build took 482 s of wall time and each random seed
+200 to 342 s. The run stopped at the report, on an exclusion that no longer named a coverage point, and the report
+was made again from the same data (``--no-run``) after the exclusions were moved to their lines. The run on two cores
+was not repeated.
 
 .. list-table:: Coverage of the design with the post-processor (``make coverage`` in ``.ci/run``, seed 1, random seeds 1 to 8)
    :header-rows: 1
