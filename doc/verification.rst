@@ -615,6 +615,35 @@ at seed 1).
      - reduced build, K 6, 4 and 1 on a code of four active columns: every candidate alone, two columns and a
        residual outside the span. The decisions at K 6 and K 4 are 2 cycles apart and those at K 6 and K 1 are 5
        cycles apart, because O(b) is set by the programmed K and not by K'
+   * - ``erasure_latency``
+     - full size, cap 32, K 32, L 4, every job erased and through OSD, jobs every 512 cycles, at BPR 1 with FB 3 and at
+       BPR 8 with FB 24 (32 beats): every decision within 448 cycles and within J(b) + O(b) of TLAST, a flag beat, no
+       timeout, and the counters
+   * - ``erasure_sliding_latency``
+     - full size, BPR 1, FB 3, W 8, C 7, cap 32, K 32, OSD in every window, one round every 64 cycles: every
+       decision within 448 cycles of TLAST, no overrun, the window and OSD counters and the erased-count histogram
+   * - ``erasure_latency_match``
+     - the same job that runs to its cap with FB 0, with flag beats whose bits are all clear and with erased
+       columns, OSD off and on: equal latency from TLAST (design review E4, F13)
+   * - ``erasure_limit``
+     - an erased zero-syndrome job decided at iteration 1, limits 0, 1, 2 and 65,535, every counter and the
+       histogram, and a clear
+   * - ``erasure_frame_errors``, ``erasure_more_rule_a``
+     - early TLAST on each flag beat (rule d, outcome kept), a round index change inside the flag beats (rule b), a
+       missing TLAST (rule e), detector beats without their flag beats, and rule a in place of every flag beat
+   * - ``erasure_reset_flush``
+     - a reset or a flush after one or two beats of round 0 with FB > 0: exactly one frame-error decision, then
+       three jobs decided in order (design review E2)
+   * - ``erasure_off``
+     - commit rule 10 (a source past ROUNDS x FB, ROUNDS x FB above FW_MAX), sources at or above NB ignored, and FB 0
+       written alone: the commit is accepted with every source out of range and the next jobs decode without flags
+       (design review E3)
+   * - ``erasure_code_switch``, ``erasure_more_commit_busy``
+     - commits that change FB (2, 0, 1) while a job is half received, and a commit while a flagged job is in the
+       decoder (STATUS decoder busy at the commit): every job keeps its bank's FB, prior and limit
+   * - ``erasure_backpressure``, ``erasure_first_cycle``
+     - the decision stream stalled and then at random ready with flagged jobs, nothing lost and no timeout, and an
+       access to every new register in the first cycle after reset with their reset values
    * - ``stats_lag``
      - a snapshot and a clear one cycle before, in and one cycle after the cycle in which a decision counts
    * - ``port_reset_one_edge``, ``port_first_cycle_one_edge``
@@ -714,6 +743,19 @@ that a write of snapshot and clear together snapshots first. ``replay_osd_strobe
 registers with every strobe pattern, and commits a K and a cost limit written with partial strobes. The other registers
 are written with every strobe set only.
 
+The erasure-aware priors are replayed bit-exact by sessions of the model: ``replay_erasure_codes`` (bb144, bb90_r2
+and hgp16 with erased columns in logical supports, OSD on and off), ``replay_erasure_geometry`` (BPR 1 and BPR 8, FB 1
+and ROUNDS x FB = FW_MAX), ``replay_erasure_limit`` (the limit at the median count, counters and histogram against
+the model), ``replay_erasure_bins`` (bin shifts 1 and 3), ``replay_erasure_sliding`` (carried flags, OSD on and off),
+``replay_erasure_switch`` (a code switch that changes FB), ``replay_erasure_framing`` (frame errors on flag beats),
+``replay_erasure_off`` (FB 0 written alone), ``replay_erasure_small`` (the field widths of the reduced build, run on
+that build in both simulators), and the sessions of the design review rows: ``replay_erasure_more_close`` (F2),
+``replay_erasure_more_copy`` (F3), ``replay_erasure_more_w2`` (F4), ``replay_erasure_more_high_bits`` (F8),
+``replay_erasure_more_saturate`` (an attempt of 50 windows whose count passes 65,535, limits 65,534 and 65,535),
+``replay_erasure_more_commit`` (a commit with a flagged job in the decoder) and ``replay_erasure_more_flag_rule_a``
+(rule a on flag beats). The model does not predict STATUS while a commit waits for a job in the decoder, nor
+overruns, so those sessions do not read them (known issue model-status-decoding).
+
 ``make header`` compiles the software register header (sw/imb_regs.h) at -std=c11 -Wall -Wextra -pedantic -Werror,
 with static checks of the OSD offsets, fields and reset values against the register map. The header needs C99 or
 later for the 64-bit masks of the decision beat.
@@ -772,6 +814,14 @@ session holds the requested number of decided jobs. Each code is drawn as follow
      - independent column errors with 0 to 6 expected errors, or at a physical error rate of 0.05 or 0.2 in one job of
        ten. The raw outcome is the clean outcome of the predicted correction, that word with one bit flipped, or a
        random word.
+   * - flag beats and erasure sources
+     - FB 0 in two draws of five (half of them with junk in the sources, prior and limit), else FB from 1 to
+       FW_MAX / ROUNDS with enabled sources below NB naming words below ROUNDS x FB and junk in the others. The first
+       code of a session has FB 0 and the second, a sliding code, has flag beats. Some flag words carry bits at and
+       above Z
+   * - erasure prior and limit
+     - prior 0 to 127; limit near a planned job's erased count, 0, 65,535 or a random value. An erased column is in
+       error with probability one half
 
 A prior of -128 had reached the decoder in every CI seed before, but the branch of the posterior unit that loads it
 as -127 was never hit, because the decoder core clamped the prior on its way to that unit as well. The clamp in the
@@ -1118,7 +1168,7 @@ bank with a job in flight never changing, and the unit invariants listed in each
 Planted faults
 --------------
 
-``make mutants`` applies each row of dv/mutants/mutants.tsv (70 one-line faults, the first 30 drawn once with shuf,
+``make mutants`` applies each row of dv/mutants/mutants.tsv (86 one-line faults, the first 30 drawn once with shuf,
 15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree. These are deliberate
 test bugs and never part of the design. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and
 every unit is listed. The equivalence proofs of the surviving rows (dv/mutants/equivalence) run first.
@@ -1346,10 +1396,159 @@ compile included. The longest was M35, which ``replay_sliding_errors`` killed on
 side by side afterwards, its four tests killed it in 82 to 185 s, ``sliding_overrun`` first, which now leads its
 column. The eight rows that are expected to survive make 28 test runs of 4 to 63 s each (499 s in all).
 
+A fourth draw added 16 rows (M71 to M86, 8 in control logic and 8 in data paths) on the lines that the
+erasure-aware priors added or changed (``dv/mutants/draw_mutants.py --append --count 16 --since`` with the last
+commit before the erasure-aware priors). Before the draw, rows M17, M20, M21, M54 and M56 were moved to the lines
+that their text had moved to, and ``dv/mutants/run_mutants.py --check-lines`` now reports every row whose line does
+not hold its text (86 of 86 rows at their lines after the draw). For this draw each unit runs the erasure tests and
+replays, a reduced-build test first: ``erasure_latency_match`` for the core, ``erasure_frame_errors`` for ingest,
+``erasure_off`` for the code store and the register file, and ``erasure_limit`` for the decision unit and the
+statistics. The draw fell on no line of imb_code_store.sv, imb_core_attempt.sv or imb_core_control.sv, so a fifth
+draw was made on the new and changed lines of those three files alone (``--files``, two rows, M87 and M88).
+
+.. list-table:: Rows of the fourth draw
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line
+     - Kind
+     - Fault
+     - Result
+   * - M71
+     - core
+     - imb_core_init.sv:199
+     - control
+     - a window with no negative initial posterior takes the iteration-zero decision even with a nonzero
+       syndrome
+     - killed, ``erasure_latency_match``
+   * - M72
+     - core
+     - imb_core_init.sv:156
+     - data
+     - the erased-column count subtracts each erased lane
+     - killed, ``erasure_latency_match``
+   * - M73
+     - ingest
+     - imb_ingest.sv:571
+     - control
+     - every beat taken, detector beats included, is written as a flag word
+     - killed, ``erasure_frame_errors``
+   * - M74
+     - ingest
+     - imb_ingest.sv:80
+     - data
+     - the framing count of a job starts in the flag phase
+     - killed, ``erasure_frame_errors``
+   * - M75
+     - regfile
+     - imb_regfile.sv:213
+     - control
+     - bin 0 of ERASED_HIST is no longer mapped
+     - killed, ``erasure_off``
+   * - M76
+     - regfile
+     - imb_regfile.sv:60
+     - data
+     - the last ERASED_HIST address lies below the base, so no bin is mapped
+     - killed, ``erasure_off``
+   * - M77
+     - code_store
+     - imb_commit_check.sv:222
+     - control
+     - ROUNDS x FB and the rule 10 enable load in the idle state instead of the first walk step
+     - killed, ``erasure_off``
+   * - M78
+     - code_store
+     - imb_commit_check.sv:221
+     - control
+     - the rule 10 enable flag resets to 1
+     - proved equivalent
+   * - M79
+     - decision
+     - imb_decision.sv:122
+     - control
+     - a decision enters the histograms when it converged or passed its checks
+     - killed, ``erasure_limit``
+   * - M80
+     - decision
+     - imb_decision.sv:103
+     - data
+     - the limit rejects an erased count equal to the limit
+     - killed, ``erasure_limit``
+   * - M81
+     - stats
+     - imb_stats.sv:104
+     - control
+     - STAT_ERASED counts every decision
+     - killed, ``erasure_limit``
+   * - M82
+     - stats
+     - imb_stats.sv:105
+     - data
+     - STAT_ERASED_ACCEPTS counts every accept
+     - killed, ``erasure_limit``
+   * - M83
+     - ingest
+     - imb_ingest.sv:598
+     - control
+     - the flag copy runs only when nothing is left to copy
+     - killed, ``erasure_frame_errors``
+   * - M84
+     - ingest
+     - imb_ingest.sv:270
+     - control
+     - the sliding restart word adds the committed words instead of subtracting them
+     - killed, ``replay_erasure_sliding``
+   * - M85
+     - decision
+     - imb_decision.sv:106
+     - data
+     - the erased-count bin saturates only above 15
+     - proved equivalent
+   * - M86
+     - regfile
+     - imb_regfile.sv:210
+     - data
+     - the read decode of STAT_LIMIT_REJECTS matches every other address instead of its own
+     - killed, ``erasure_off``
+
+M84 survived its first test, ``erasure_frame_errors``, which runs no sliding bank. Run against every erasure test
+and replay, it fails ``replay_erasure_sliding``, ``replay_erasure_small`` and ``erasure_sliding_latency`` and passes
+the other 15. ``replay_erasure_sliding`` killed it soonest (1.3 s) and was placed at the front of its row. M78 and M85 passed all 18
+erasure tests and replays (the ten ``erasure_*`` tests and the eight ``replay_erasure_*`` replays) and are proved
+equivalent to the design by the equivalence method (dv/mutants/equivalence). M78 changes the reset value of the rule
+10 enable flag of the commit check, which is loaded at the first step of every walk and read only at its last step.
+Its proof needs induction depth 10, because the walk is MB_MAX + 1 steps long. M85 makes the erased-count bin
+saturate only above ERASED_HIST_BINS - 1, and at that value the truncated count is the top bin as well. No row of
+this draw is waived, so the waived rows stay at two.
+
+Run alone with their first test and two jobs, before M84's column was changed, the 16 rows took 27 s of wall time
+and 50 s of CPU time (load average 10 to 16).
+
+After the fourth draw, ``make mutants`` (``SIM_JOBS=2``) was run on the whole table on the shared machine (load
+average 9 to 20). It wrote the vectors, ran the 11 equivalence configurations (eight rows and three controls, each
+with its expected result) and ran every row. It ended with 76 killed, 8 equivalent and 2 waived rows, and no row
+survived, failed to build or timed out. Every row of the first three draws ended as before. The run took 440 s of
+wall time and 765 s of CPU time, vectors and proofs included. The test runs of the 16 new rows took 65 s in all
+(21 runs, compile included). Each killed row ran its first test only, and M78 and M85 ran every test of their
+columns (seven runs, 29 s).
+
+The fifth draw gave no control line, because the changed lines of the three files that the operators can change are
+all data lines. M87 narrows the earlier windows' sum of erased columns to 15 bits in imb_core_attempt.sv:73, and
+M88 inverts the address decode of CFG_ERASURE in imb_code_store.sv:188. ``replay_erasure_more_saturate``, the only
+test whose count passes 32,767, kills M87 and leads its row. ``erasure_off`` kills M88. No line of
+imb_core_control.sv was drawn, so the erased field of the core token has no row of its own (it is checked by the
+core checker's token assertion). The table now has 88 rows: 78 killed, 8 equivalent and 2 waived, the last two
+rows run alone (``dv/mutants/run_mutants.py --only M87,M88``).
+
 Formal proofs
 -------------
 
-``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6, K_MAX 6). The same
+``make formal`` runs the SymbiYosys proofs of the reduced build (Z_MAX 4, MB_MAX 3, NB_MAX 6, K_MAX 6). The core
+harnesses take the erasure fields of both banks freely within commit rule 10 (FB 0 included) and give each window
+flag words that are free when the core takes its descriptor and held while the window is in the core, so every core
+proof covers the erasure-aware priors. The same
 properties are written as concurrent SVA in dv/sva/imb_formal_mirror_sva.sv and run in every top-level test. The
 assumptions of each harness are listed in Formal proofs (Environment).
 
@@ -1388,9 +1587,9 @@ assumptions of each harness are listed in Formal proofs (Environment).
    * - ``latency_osd``
      - as ``latency`` with OSD enabled, within J(b) + O(b) for a job or final window and T(b) + O(b) - 2 for a middle
        window, with the post-processor replaced by a model that answers O(b) cycles after each start
-     - full proof (abc pdr after the constant sweep) at Z 2 and bounded at depth 90 (the first window after reset) at
-       Z 2, 3 and 4, on the fixed sliding test code with OSD. The full proofs at Z 2, 3 and 4 run in ``make
-       formal-extra``.
+     - bounded at depth 90 (the first window after reset) at Z 2, 3 and 4, on the fixed sliding test code with OSD.
+       The full proofs (abc pdr after the constant sweep) at Z 2, 3 and 4 run in ``make formal-extra``, where the one
+       at Z 2 passed with the erasure fields free.
    * - ``core_order_osd``
      - the order property of ``core_order`` with OSD frames, and a release within J(b) + O(b) or the window time plus
        O(b), post-processor as in ``latency_osd``
@@ -1414,7 +1613,15 @@ assumptions of each harness are listed in Formal proofs (Environment).
      - descriptors alternate windows, a middle window and a window that follows one are presented only when the
        decoder holds no window, a middle descriptor is no frame error and has outcome 0, the zero-syndrome flag matches
        the window, and a window held by the decoder does not change
-     - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode
+     - full proof (abc pdr) on ingest, any valid framing with or without the sliding mode and with FB 0. With flag
+       beats the same rules and the flag rules (flag words of a held window stable, a flag beat in range and leaving
+       the syndrome buffer unchanged, the sliding copy ended before hand-off and never writing the word of a flag
+       beat) are bounded at depth 16 (task ``bmc_flags``), and proved in full in ``make formal-extra``
+   * - ``prior``
+     - at every posterior initialization write an erased lane holds the erasure prior, an active lane the table
+       value and an inactive lane 0
+     - bounded at depth 24 (the first initialization pass after reset) at Z 2, 3 and 4, any valid bank with any
+       flag words
 
 Every task passed in the final run of ``.ci/run`` on the design with OSD (46 tasks, 11,515 s of CPU time), five of
 them over the limit of 8 minutes of process time for a task of ``make formal``. After the changes listed in Formal
@@ -1422,7 +1629,11 @@ proofs (Run time), the full convergence proof at Z 3 and the order proof with OS
 formal-extra``, with bounded forms in ``make formal``. In a measurement of every task from the command line, at most
 two at a time on the shared 8-core machine, all 46 tasks passed in 3,009 s of process time in all, the longest in 321
 s (``core_order`` task ``order``). In the CI script runs on the merged design (CI run time) all 46 tasks passed
-with 3,110 s of CPU time at 8 cores and 3,109 s at 2 cores, the longest in 433 s and 262 s.
+with 3,110 s of CPU time at 8 cores and 3,109 s at 2 cores, the longest in 433 s and 262 s. With the erasure-aware
+priors, ``make formal`` has 52 tasks, which passed in 2,048 s of process time at most three at a time on the shared
+machine, the longest in 379 s (``core_order`` task ``order``). The full latency proof with OSD at Z 2 took 839 s
+with the erasure fields free and runs in ``make formal-extra`` with the other full latency proofs with OSD, its
+bounded task staying in ``make formal``.
 
 Coverage
 --------
@@ -1447,11 +1658,11 @@ lines or of branches. The report gives the figure of the full-size build alone o
      - 99.5% (1,044 of 1,049)
 
 All 132 runs passed. The one branch missed is the saturation of an attempt's erased-column count at 65,535 in
-rtl/imb_core_attempt.sv. It can be reached, because an attempt has no bound on its windows, but no test makes such an
-attempt (known issue ``coverage-erased-saturation``). The figures were measured with ``--jobs 3`` on the shared
-8-core machine at a load of 5 to 28. One assertion of the register-file checker, the read of the erased-count
-histogram, stops the Verilator build as it stands (known issue ``verilator-erased-hist``), so it was run with the
-histogram word taken through a signal of its own, as the OSD histogram reads are. ``make coverage`` then took 1,494 s
+rtl/imb_core_attempt.sv. It can be reached, because an attempt has no bound on its windows, but no run made such an
+attempt. ``replay_erasure_more_saturate`` was added after the run to take it (known issue
+``coverage-erased-saturation``). The figures were measured with ``--jobs 3`` on the shared
+8-core machine at a load of 5 to 28. The register-file checker then selected the erased-count histogram word inside ``$past``, on which
+Verilator 5.052 stops, so the run took the word through a signal of its own, as the checker now does. ``make coverage`` then took 1,494 s
 of wall time and 3,672 s of CPU time, the model and random vectors included, against 4,931 s of CPU time for the
 coverage step of the 2-core CI run (CI run time). The full-size Verilator build took 482 s of wall time and each random seed
 200 to 342 s. The run stopped at the report, on an exclusion that no longer named a coverage point, and the report
