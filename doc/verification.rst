@@ -1663,8 +1663,8 @@ attempt. ``replay_erasure_more_saturate`` was added after the run to take it (kn
 ``coverage-erased-saturation``). The figures were measured with ``--jobs 3`` on the shared
 8-core machine at a load of 5 to 28. The register-file checker then selected the erased-count histogram word inside ``$past``, on which
 Verilator 5.052 stops, so the run took the word through a signal of its own, as the checker now does. ``make coverage`` then took 1,494 s
-of wall time and 3,672 s of CPU time, the model and random vectors included, against 4,931 s of CPU time for the
-coverage step of the 2-core CI run (CI run time). The full-size Verilator build took 482 s of wall time and each random seed
+of wall time and 3,672 s of CPU time. Without the model and random vectors (122 s of CPU time when run alone) the
+coverage step took about 3,550 s of CPU time, against 4,931 s in the 2-core CI run (CI run time). The full-size Verilator build took 482 s of wall time and each random seed
 200 to 342 s. The run stopped at the report, on an exclusion that no longer named a coverage point, and the report
 was made again from the same data (``--no-run``) after the exclusions were moved to their lines. The run on two cores
 was not repeated.
