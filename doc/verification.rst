@@ -1660,14 +1660,14 @@ lines or of branches. The report gives the figure of the full-size build alone o
 All 132 runs passed. The one branch missed is the saturation of an attempt's erased-column count at 65,535 in
 rtl/imb_core_attempt.sv. It can be reached, because an attempt has no bound on its windows, but no run made such an
 attempt. ``replay_erasure_more_saturate`` was added after the run to take it (known issue
-``coverage-erased-saturation``). The figures were measured with ``--jobs 3`` on the shared
-8-core machine at a load of 5 to 28. The register-file checker then selected the erased-count histogram word inside ``$past``, on which
-Verilator 5.052 stops, so the run took the word through a signal of its own, as the checker now does. ``make coverage`` then took 1,494 s
-of wall time and 3,672 s of CPU time. Without the model and random vectors (122 s of CPU time when run alone) the
-coverage step took about 3,550 s of CPU time, against 4,931 s in the 2-core CI run (CI run time). The full-size Verilator build took 482 s of wall time and each random seed
-200 to 342 s. The run stopped at the report, on an exclusion that no longer named a coverage point, and the report
-was made again from the same data (``--no-run``) after the exclusions were moved to their lines. The run on two cores
-was not repeated.
+``coverage-erased-saturation``). The figures were measured with ``--jobs 3`` on the shared 8-core machine at a load of
+5 to 28. The register-file checker then selected the erased-count histogram word inside ``$past``, on which Verilator
+5.052 stops, so the run took the word through a signal of its own, as the checker now does. ``make coverage`` then
+took 1,494 s of wall time and 3,672 s of CPU time. Without the model and random vectors (122 s of CPU time when run
+alone) the coverage step took about 3,550 s of CPU time, against 4,931 s in the 2-core CI run (CI run time). The
+full-size Verilator build took 482 s of wall time and each random seed 200 to 342 s. The run stopped at the report, on
+an exclusion that no longer named a coverage point, and the report was made again from the same data (``--no-run``)
+after the exclusions were moved to their lines. The run on two cores was not repeated.
 
 .. list-table:: Coverage of the design with the post-processor (``make coverage`` in ``.ci/run``, seed 1, random seeds 1 to 8)
    :header-rows: 1
@@ -1692,13 +1692,13 @@ the code store and the decoder core, the constant reset function, the default ar
 arm of the core state and the remaining-time saturation moved down by one to six lines, and their exclusions follow
 them.
 
-The exclusions of the design with the post-processor were as follows. The seven of the sliding-window release name the same statements as
-before at their lines in the design with the post-processor. The recovery arm of the decoder core's state register
-now stands for code 7 alone, because the OSD state is the seventh named state, and the bound of the remaining-time
-sum includes O(b) at the largest field values (1,176 cycles a term). The two new exclusions are the odd-width fold of
-the lane adder trees in the OSD selection and threshold units, which is never taken because Z_MAX is a power of two
-in both builds. The two exclusions of the decoder core follow its state register and remaining-time sum into
-rtl/imb_core_control.sv.
+The exclusions of the design with the post-processor were as follows. The seven of the sliding-window release name the
+same statements as before at their lines in the design with the post-processor. The recovery arm of the decoder core's
+state register now stands for code 7 alone, because the OSD state is the seventh named state, and the bound of the
+remaining-time sum includes O(b) at the largest field values (1,176 cycles a term). The two new exclusions are the
+odd-width fold of the lane adder trees in the OSD selection and threshold units, which is never taken because Z_MAX is
+a power of two in both builds. The two exclusions of the decoder core follow its state register and remaining-time sum
+into rtl/imb_core_control.sv.
 
 The abort paths of OSD and most expiry arms of the decoder core are now also taken on the full-size build, by
 ``osd_flush_full``, ``osd_reset_full`` and ``osd_expiry_full``. The full-size build alone still misses an expiry in
