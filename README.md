@@ -144,13 +144,13 @@ changes below, which the specification states:
 | CPU time of each CI target, 2 cores | none stated | lint 61 s, vectors 153 s, test 329 s, mutants 636 s, formal 3,109 s, coverage 4,931 s | `.ci/run` (build/times.txt) |
 | Longest task of `make formal`, process time | 8 minutes | 433 s in the 8-core run and 262 s in the 2-core run; 1,090 s for `latency_osd` `prove_z2` in a 6-core run beside the 2-core run (known issue `formal-time`) | `.ci/run` (`make formal`) |
 | Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s, missed (known issue `verilator-full-size`) | `make coverage` (build step, measured apart) |
-| Cells of the layout build, synthesis | none stated | 389,873 cells, 29,021 registers, 6 SRAM macros | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 433,536 standard cells and 6 SRAM macros, 5.43 mm2 of cells in a 10.36 mm2 core, 52.4% utilization | `make pnr` |
-| Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.684 ns / 5.147 ns | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.263 ns / 0.178 ns | `make pnr` |
+| Cells of the layout build, synthesis | none stated | 405,837 cells, 31,717 registers, 6 SRAM macros (389,873 and 29,021 before the erasure-aware priors) | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 450,238 standard cells and 6 SRAM macros, 5.67 mm2 of cells in a 10.85 mm2 core, 52.3% utilization | `make pnr` |
+| Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.608 ns / 5.167 ns | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.350 ns / 0.187 ns | `make pnr` |
 | Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
 | Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
-| Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset | `make pnr` (step `make pnr-gates`) |
+| Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset. With the erasure-aware priors these four passed in `make pnr`, and `replay_erasure_codes` (bb144 and bb90_r2 with flag beats) and `replay_erasure_bins` (the erased-count histogram), which `make pnr-gates` now adds, passed on the same two netlists with the same runner command afterwards | `make pnr` (step `make pnr-gates`) |
 
 The comparison figures are given in the verification plan (Number-format comparison). The `make synth` timing figures
 are the synthesis estimate of the layout, taken from the timing report that `make synth` writes into its build
@@ -164,7 +164,7 @@ together with the order rules (known issues `formal-converged-z`, `formal-osd` a
 the convergence and the order proofs stay in `make formal`.
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
-instead of 32), not of the full build. The full build, at about 1.38 million cells, is only synthesized and timed
+instead of 32), not of the full build. The full build, at about 1.42 million cells, is only synthesized and timed
 (`make synth`), because its layout would take the flow several times as long as the layout build's, which took about
 10 to 35 minutes with the post-processor on a shared 8-core machine. The layout build keeps every unit and the whole
 structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 387,000 cells, and its LLR and support
@@ -210,7 +210,7 @@ in tools/tools.mk.
 
 `make pnr BUILD=DIR` runs outside CI. It synthesizes the layout build, places and routes it with the stock
 OpenROAD-flow-scripts flow on IHP SG13G2 (`$FLOW_HOME`, kit in `$PDK_ROOT`), checks the flow's reports, proves the
-routed netlist equal to the RTL and replays four tests on the synthesized and the routed netlist. It took 10 to 60
+routed netlist equal to the RTL and replays six tests on the synthesized and the routed netlist. It took 10 to 60
 minutes in its runs on a shared 8-core machine, of which the layout takes about half. The commands of every tool that
 it calls are in tools/.
 
