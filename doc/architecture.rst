@@ -567,7 +567,9 @@ The full-size design was synthesized with the SRAM macros at the slow corner (1.
 1.2 ns of margin for wires and repair that synthesis cannot see before layout. With the ordered-statistics
 post-processor synthesis reports 1,383,999 cells, 86,445 of them registers, and an area of 18.06 mm2, and estimates
 that the clock is met with 0.184 ns to spare after layout effects. Without the post-processor the figures were
-1,093,704 cells, 56,586 registers, 14.12 mm2 and 1.07 ns, with 0.3 ns of uncertainty. The post-processor synthesized
+1,093,704 cells, 56,586 registers, 14.12 mm2 and 1.07 ns, with 0.3 ns of uncertainty. The erasure-aware priors bring
+the block to 1,415,419 cells, 91,490 registers and 18.50 mm2, 31,420 cells more, most of them the flag word flops of
+ingest and their write enables, and the estimate meets the clock with 0.075 ns to spare. The post-processor synthesized
 alone (``make synth SYNTH_TOP=imb_osd``) is 256,453 cells, 26,900 of them registers, below the quarter of the block
 (273,426 cells) that its plan allows. At K_MAX 48 it was 355,643 cells, with the elimination
 at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full size.
@@ -580,17 +582,17 @@ at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full
      - End
      - Slack
    * - register to register
-     - ``u_osd.u_select.record_q``
-     - ``u_osd.u_select.record_q``
-     - 0.184 ns
+     - ``u_ingest.u_desc_fifo.read_ptr_q``
+     - ``u_ingest.flags_q``
+     - 0.075 ns
    * - input to register
      - ``paddr_i``
      - ``u_regfile.prdata_q``
-     - 0.531 ns
+     - 0.245 ns
    * - register to output
      - ``u_decision.u_out_fifo.count_q``
      - ``m_axis_tdata_o``
-     - 3.908 ns
+     - 3.049 ns
    * - input to output
      - none
      - none
