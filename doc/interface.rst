@@ -793,7 +793,10 @@ Each window's flag words are those of its own rounds. Window 0 receives all of t
 window takes words 0 to (W - C) x FB - 1, those of its retained rounds, from words C x FB to W x FB - 1 of the window
 before it, and its new rounds' flag beats carry words (W - C) x FB to W x FB - 1. An erased column of a retained round
 is therefore erased in every window that holds the round, and counted only in the window that commits it or in the
-final window. The copy adds no cycle, so the window time and the overrun rule are unchanged.
+final window. The retained words are copied in (W - C) x FB cycles (at most 21 at full size) from the acceptance of
+the beat that ends the window before, and a beat that ends a window waits until its copy has ended. Under the arrival
+rule the window time is far longer than the copy, so the copy adds no cycle and the window time and the overrun rule
+are unchanged. Such a wait is not an overrun.
 
 Statistics of erasures
 ~~~~~~~~~~~~~~~~~~~~~~
