@@ -796,7 +796,7 @@ is therefore erased in every window that holds the round, and counted only in th
 final window. The retained words are copied in (W - C) x FB cycles (at most 21 at full size) from the acceptance of
 the beat that ends the window before, and a beat that ends a window waits until its copy has ended. Under the arrival
 rule the window time is far longer than the copy, so the copy adds no cycle and the window time and the overrun rule
-are unchanged. Such a wait is not an overrun.
+are unchanged. A beat that waits for the copy alone is not an overrun.
 
 Statistics of erasures
 ~~~~~~~~~~~~~~~~~~~~~~
