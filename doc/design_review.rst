@@ -371,9 +371,9 @@ testbench (``make test``) unless stated otherwise.
        copy of the dead attempt is still writing words 0 to 20, so the new job decodes with flags of the old one.
        The same happens after a flush or a rule b or d error.
      - high
-     - Closing an attempt (rules a, b, d, flush, reset) stops its copy in the same cycle, and a buffer is not handed
-       to a new job while a copy into it is running. An assertion in the ingest checker forbids a flag write by a
-       beat and by the copy to one buffer from different jobs.
+     - Closing an attempt (rules a, b, d, flush, reset) stops its copy, so no copy runs into a buffer that a new job
+       takes. The ingest checker asserts that a copy runs only while an attempt is open and that the copy and a flag
+       beat never write the same word.
      - ``replay_erasure_more_close`` (rule a, a flush and rule b right after the beat that ends window 0), ingest
        checker
    * - F3
@@ -384,9 +384,10 @@ testbench (``make test``) unless stated otherwise.
        a second copy starts while the first runs. The copy no longer runs inside the carry sweep, so the plan's
        argument that the source is held until release does not apply.
      - medium
-     - A window buffer is free only when the decoder has finished its window and the copy out of it has ended. The
-       ingest checker asserts that no copy reads a buffer bound to a later window. A test decodes middle windows
-       at iteration zero at the smallest NB with the largest (W - C) FB.
+     - The source buffer cannot be written while the copy reads it: the beat that hands the next window over waits
+       for the copy, a new job needs ingest idle, and a frame-error close stops the copy. The ingest checker asserts
+       that no flag beat writes the copy's source buffer. A test decodes middle windows at iteration zero at the
+       smallest NB with the largest (W - C) FB.
      - ``replay_erasure_more_copy`` (NB 2 and 3, middle windows decided at iteration zero back to back), ingest
        checker
    * - F4
@@ -394,8 +395,8 @@ testbench (``make test``) unless stated otherwise.
        the window writes. A copy that starts in the cycle that beat is taken reads word 1 before the write lands and
        gives window j + 1 the flags of an earlier window, at every window of every such attempt.
      - medium
-     - The copy starts in the cycle after the ending beat is taken, or forwards the word that beat writes.
-       The smallest setting (W 2, C 1, FB 1) is in the sliding replays.
+     - The copy starts in the cycle after the ending beat is taken, when that beat's word is in place. The smallest
+       setting (W 2, C 1, FB 1) is replayed.
      - ``replay_erasure_more_w2``
    * - F5
      - bb144 with its measurement columns has 216 columns. With erasure probability 0.05 the mean count is 10.8 and
