@@ -757,7 +757,7 @@ that build in both simulators), and the sessions of the design review rows: ``re
 overruns, so those sessions do not read them (known issue model-status-decoding).
 
 ``make header`` compiles the software register header (sw/imb_regs.h) at -std=c11 -Wall -Wextra -pedantic -Werror,
-with static checks of the OSD offsets, fields and reset values against the register map. The header needs C99 or
+with static checks of the OSD and erasure offsets, fields and reset values against the register map. The header needs C99 or
 later for the 64-bit masks of the decision beat.
 
 Every test above runs in the event-driven simulator, and ``make test`` also runs the reduced-build tests in
