@@ -137,13 +137,13 @@ changes below, which the specification states:
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
 | Erasure-aware priors (every column erased with probability p, an erased column in error with probability one half, exact flags, erasure prior 0, limit off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | bb144 within 10% at every rate (worst -7.6%); hgp16 failure rate within 10%, acceptance missed at p = 0.015 (-12.1%) and p = 0.02 (-17.8%) (known issue `compare-erasure`) | `make compare` |
 | Erasure-aware priors against flags ignored, same patterns, fixed point | none stated | acceptance up and accepted-frame failure rate down at every point, for example bb144 at p = 0.05: 2,008 to 6,226 accepted, failure rate 0.159 to 0.069 | `make compare` |
-| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (1,668 and 987), 99.8% and 99.6% on the full-size build alone, 86 of 86 cover properties hit | `make coverage` |
-| CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | 1,246 s (21 minutes), every target passed | `.ci/run` (build/times.txt) |
-| CPU time of each CI target, 8 cores | none stated | lint 60 s, vectors 142 s, test 1,000 s, mutants 706 s, formal 3,110 s, coverage 4,256 s | `.ci/run` (build/times.txt) |
-| CI run, 2 cores (`taskset -c 0,1`) | 100 minutes | 4,622 s (77 minutes), every target passed | `.ci/run` (build/times.txt) |
-| CPU time of each CI target, 2 cores | none stated | lint 61 s, vectors 153 s, test 329 s, mutants 636 s, formal 3,109 s, coverage 4,931 s | `.ci/run` (build/times.txt) |
-| Longest task of `make formal`, process time | 8 minutes | 433 s in the 8-core run and 262 s in the 2-core run; 1,090 s for `latency_osd` `prove_z2` in a 6-core run beside the 2-core run (known issue `formal-time`) | `.ci/run` (`make formal`) |
-| Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s, missed (known issue `verilator-full-size`) | `make coverage` (build step, measured apart) |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (1,810 and 1,049), 99.8% and 99.6% on the full-size build alone, 106 of 106 cover properties hit | `make coverage` (in the 8-core CI script run) |
+| CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | 1,024 s (17 minutes), every target passed: 133 tests, 78 killed, 8 equivalent and 2 waived planted faults, 52 proof tasks | `.ci/run` (build/times.txt) |
+| CPU time of each CI target, 8 cores | none stated | lint 34 s, vectors 114 s, test 849 s, mutants 683 s, formal 2,474 s, coverage 3,665 s | `.ci/run` (build/times.txt) |
+| CI run, 2 cores (`taskset -c 0,1`) | 100 minutes | 3,656 s (61 minutes), every target passed | `.ci/run` (build/times.txt) |
+| CPU time of each CI target, 2 cores | none stated | lint 34 s, vectors 110 s, test 273 s, mutants 609 s, formal 2,615 s, coverage 3,647 s | `.ci/run` (build/times.txt) |
+| Longest task of `make formal`, process time | 8 minutes | 301 s (`core_order` task `order`) in the 8-core run; 290 s (the same task) in the 2-core run | `.ci/run` (`make formal`) |
+| Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s before the erasure-aware priors, missed (known issue `verilator-full-size`); not measured apart on the current design | `make coverage` (build step, measured apart) |
 | Cells of the layout build, synthesis | none stated | 405,837 cells, 31,717 registers, 6 SRAM macros (389,873 and 29,021 before the erasure-aware priors) | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 450,238 standard cells and 6 SRAM macros, 5.67 mm2 of cells in a 10.85 mm2 core, 52.3% utilization | `make pnr` |
 | Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.608 ns / 5.167 ns | `make pnr` |
@@ -161,13 +161,18 @@ unit constraints of syn/imb_unit.sdc. The longer proofs that stay outside CI run
 convergence proofs (at Z 2, 3 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the
 post-processor at Z 2, 3 and 4, the order proof with the post-processor for any valid bank, and its progress proof
 together with the order rules (known issues `formal-converged-z`, `formal-osd` and `formal-time`). Bounded forms of
-the convergence and the order proofs stay in `make formal`.
+the convergence and the order proofs stay in `make formal`. With the erasure fields in the harnesses, `make
+formal-extra` was run on the final RTL for every file but one task: the full convergence proofs at Z 2, 3 and 4, the
+full convergence proofs with OSD at Z 2 and 3, the latency proofs with OSD at Z 2, 3 and 4 (latency_osd_sweep), the
+order and progress proofs with OSD for any bank and the full ingest proof with flag beats passed. The convergence
+proof with OSD at Z 4 and the file latency_osd_full were stopped undecided at the time limit set for the run (50 and
+25 minutes), so they are not passes (known issue `formal-erasure`).
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
 instead of 32), not of the full build. The full build, at about 1.42 million cells, is only synthesized and timed
 (`make synth`), because its layout would take the flow several times as long as the layout build's, which took about
 10 to 35 minutes with the post-processor on a shared 8-core machine. The layout build keeps every unit and the whole
-structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 387,000 cells, and its LLR and support
+structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 406,000 cells, and its LLR and support
 tables map to six SRAM macros through the RAM wrapper's own mapping. Its timing is a sign-off of that structure at 64
 MHz, not of the full-size wire lengths. The steps of `make pnr` are described in the verification plan (Sign-off),
 and the tools that run them, with their versions, in tools/.
@@ -197,7 +202,7 @@ make mutants
 
 The test command is `make test`. In CI it runs as `make test TEST_SIM=sim`, because `make coverage` runs every test
 in Verilator in the same run. `make header` compiles the C register header at `-Wall -Wextra -pedantic -Werror`
-with static checks of its OSD fields. `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the
+with static checks of its OSD and erasure fields. `make lint` runs Verilator with `-Wall` and slang on the full, the layout and the
 reduced build. `make elab` runs the synthesis tool's structural check (no latch, loop, undriven or multiply driven
 net). `make test` runs the model's self-checks, writes the model vectors and runs every top-level and unit test in
 the event-driven simulator and the reduced-build tests in Verilator (with `TEST_SIM=sim`, the event-driven simulator
