@@ -1041,6 +1041,71 @@ every model is built at -O1 (Coverage run time). The planted faults run only the
 simulator, after an elaboration check of the mutated design (Planted faults). Each Verilator model is built once per
 run, by ``make coverage``.
 
+With the erasure-aware priors the script was run on clean clones of the final design with an empty home folder, first
+on 8 cores alone on the machine and then bound to cores 0 and 1 (``taskset -c 0,1``), while proofs of ``make
+formal-extra`` ran bound to the other six cores. Both runs passed every target: 133 of 133 test runs, 78 planted faults
+killed, 8 equivalent and 2 waived, all 52 proof tasks, and 141 of 141 coverage runs with 100% of lines (1,810) and
+branches (1,049) merged and all 106 cover properties hit. The 8-core run took 1,024 s (17 minutes) and the 2-core run
+3,656 s (61 minutes). The longest proof task was ``core_order`` task ``order`` in both, at 301 s and 290 s of process
+time.
+
+.. list-table:: Wall and CPU time of the CI targets with the erasure-aware priors (``.ci/run``, build/times.txt)
+   :header-rows: 1
+
+   * - Target
+     - 8 cores, wall
+     - 8 cores, CPU
+     - 2 cores, wall
+     - 2 cores, CPU
+   * - ``make header``
+     - 0 s
+     - 0 s
+     - 0 s
+     - 0 s
+   * - ``make lint``
+     - 49 s
+     - 34 s
+     - 95 s
+     - 34 s
+   * - ``make elab``
+     - 1 s
+     - 1 s
+     - 2 s
+     - 1 s
+   * - vectors and random vectors
+     - 87 s
+     - 114 s
+     - 166 s
+     - 110 s
+   * - ``make test TEST_SIM=sim``
+     - 250 s
+     - 849 s
+     - 710 s
+     - 273 s
+   * - ``make mutants``
+     - 370 s
+     - 683 s
+     - 1,261 s
+     - 609 s
+   * - ``make formal``
+     - 711 s
+     - 2,474 s
+     - 2,993 s
+     - 2,615 s
+   * - ``make coverage``
+     - 937 s
+     - 3,665 s
+     - 3,490 s
+     - 3,647 s
+   * - total
+     - 1,024 s
+     -
+     - 3,656 s
+     -
+
+The runs are shorter than those of the design before the feature although the suite grew, because the proofs took
+less CPU time (the full latency proof with OSD at Z 2 moved to ``make formal-extra``) and the machine was less loaded.
+
 Coverage run time
 ~~~~~~~~~~~~~~~~~
 
