@@ -1709,7 +1709,7 @@ the rest on the reduced build), runs the unit testbenches, merges the results, s
 the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
 lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
 
-.. list-table:: Coverage of the design with the erasure-aware priors (``make coverage``, seed 1, random seeds 1 to 8)
+.. list-table:: Coverage of the design with the erasure-aware priors (``make coverage`` in the CI script runs, seed 1, random seeds 1 to 8)
    :header-rows: 1
 
    * - Runs
@@ -1717,15 +1717,14 @@ lines or of branches. The report gives the figure of the full-size build alone o
      - Branches
    * - merged: reduced build, full-size build and unit testbenches
      - 100% (1,810 of 1,810)
-     - 99.9% (1,048 of 1,049)
-   * - full-size build alone (62 runs)
+     - 100% (1,049 of 1,049)
+   * - full-size build alone
      - 99.8% (1,806 of 1,810)
-     - 99.5% (1,044 of 1,049)
+     - 99.6% (1,045 of 1,049)
 
-All 132 runs passed. The one branch missed is the saturation of an attempt's erased-column count at 65,535 in
-rtl/imb_core_attempt.sv. It can be reached, because an attempt has no bound on its windows, but no run made such an
-attempt. ``replay_erasure_more_saturate`` was added after the run to take it (known issue
-``coverage-erased-saturation``). The figures were measured with ``--jobs 3`` on the shared 8-core machine at a load of
+All 141 runs passed in both CI script runs (CI run time), with all 106 cover properties hit. An earlier run of 132
+runs, before ``replay_erasure_more_saturate`` was added, missed one branch, the saturation of an attempt's
+erased-column count at 65,535 in rtl/imb_core_attempt.sv, which that replay now takes. The figures of that run were measured with ``--jobs 3`` on the shared 8-core machine at a load of
 5 to 28. The register-file checker then selected the erased-count histogram word inside ``$past``, on which Verilator
 5.052 stops, so the run took the word through a signal of its own, as the checker now does. ``make coverage`` then
 took 1,494 s of wall time and 3,672 s of CPU time. Without the model and random vectors (122 s of CPU time when run
