@@ -932,9 +932,9 @@ module imb_formal_core
     // The front end does not resolve an enum member through a hierarchical
     // name, so states are compared by their encoding (core idle 0, finish 3 and
     // token 5, scheduler idle 0).
-    assign core_idle = (u_core.u_control.state_q == 3'd0);
-    assign core_hold = (u_core.u_control.state_q == 3'd3)
-                       || ((u_core.u_control.state_q == 3'd5) && (u_core.u_control.token_q.status == STATUS_DECODED));
+    assign core_idle = (u_core.u_control.state_q == CORE_IDLE);
+    assign core_hold = (u_core.u_control.state_q == CORE_FINISH)
+                       || ((u_core.u_control.state_q == CORE_TOKEN) && (u_core.u_control.token_q.status == STATUS_DECODED));
     assign pipe_empty = !u_core.sched_core_valid_s1 && !u_core.valid_s2_q && !u_core.valid_s3_q
                         && !u_core.valid_s4_q && !u_core.u_cn_array.cn_valid_s3_q
                         && !u_core.u_cn_array.cn_valid_s4_q

@@ -82,8 +82,8 @@ module imb_formal_core_osd
   assign post_we = u_harness.u_core.u_posterior.post_we;
 
   // encodings of the core states: idle 0, OSD 6
-  assign core_idle = (u_harness.u_core.u_control.state_q == 3'd0);
-  assign core_osd = (u_harness.u_core.u_control.state_q == 3'd6);
+  assign core_idle = (u_harness.u_core.u_control.state_q == CORE_IDLE);
+  assign core_osd = (u_harness.u_core.u_control.state_q == CORE_OSD);
 
   always_comb begin
     for (int col = 0; col < NB_MAX; col++) begin
