@@ -10,6 +10,7 @@ set lefs {}
 set sdc ""
 set defines {}
 set threads 1
+set require_estimate 0
 set netlist ""
 set lists {}
 set words $argv
@@ -26,6 +27,7 @@ while {[llength $words] > 0} {
     -sdc {set sdc $value}
     -define {lappend defines $value}
     -threads {set threads $value}
+    -require_estimate {set require_estimate $value}
     -o {set netlist $value}
     -f {lappend lists $value}
     default {fail "unknown option $option"}
@@ -101,6 +103,20 @@ set folder [file dirname $netlist]
 set estimate_file [file join $folder estimate.rpt]
 set paths_file [file join $folder timing_paths.rpt]
 set summary_file [file join $folder timing.rpt]
+set results_file [file join $folder results.rpt]
+
+# cells and area
+report_results > $results_file
+set channel [open $results_file r]
+set results_text [read $channel]
+close $channel
+array set results {}
+foreach name {cells registers area} {
+  if {![regexp -line "^$name (\\S+)\$" $results_text -> value] || ![string is double -strict $value]} {
+    fail "no $name figure in $results_file"
+  }
+  set results($name) $value
+}
 
 report_estimate -path_count 4 > $estimate_file
 if {![file exists $estimate_file] || [file size $estimate_file] == 0} {
@@ -205,40 +221,40 @@ set period [get_property $clock period]
 set channel [open $summary_file w]
 puts $channel "Timing of $top at the slow corner, clock [get_full_name $clock], period $period ns"
 puts $channel "Slack is given by the layout estimate of synthesis and, second, at an ideal clock."
+puts $channel "$results(cells) cells, $results(registers) of them registers, area $results(area) um2"
 set titles {
   register_register "register to register"
   input_register "input to register"
   register_output "register to output"
   input_output "input to output"
 }
+# The layout estimate leaves out the register-to-register paths of some units that report_checks
+# times, so a kind missing from the estimate fails only a run with -require_estimate 1 (the block).
+# A kind that report_checks has no path of is written with its "no path is found".
 foreach {kind title} $titles {
   puts $channel ""
   puts $channel $title
-  if {![info exists worst($kind)] && ![info exists ideal($kind)]} {
-    if {$kind ne "input_output"} {
-      close $channel
-      fail "no $title path is found"
-    }
-    if {[llength $crossing] > 0} {
-      puts $channel "  paths found by fan-in only"
-    } else {
-      puts $channel "  none"
-    }
-  }
   if {[info exists worst($kind)]} {
     lassign $worst($kind) start end slack
     puts $channel "  start  $start"
     puts $channel "  end    $end"
     puts $channel "  slack  $slack ns (layout estimate)"
-  } elseif {$kind ne "input_output"} {
+  } elseif {$require_estimate && $kind ne "input_output"} {
     close $channel
     fail "the layout estimate has no $title path"
+  } elseif {[info exists ideal($kind)]} {
+    puts $channel "  not listed by the layout estimate"
   }
   if {[info exists ideal($kind)]} {
     lassign $ideal($kind) start end slack
     puts $channel "  ideal clock: slack [format %.3f $slack] ns from $start to $end"
+  } else {
+    puts $channel "  ideal clock: no path is found"
   }
   if {$kind eq "input_output"} {
+    if {![info exists worst($kind)] && ![info exists ideal($kind)] && [llength $crossing] > 0} {
+      puts $channel "  paths found by fan-in only"
+    }
     foreach line $crossing {
       puts $channel "  fan-in: $line"
     }

@@ -22,14 +22,15 @@ SYNTH_LIBS = $(IHP_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
 SYNTH_LEFS = $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
              $(IHP_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
              $(IHP_REF)/sg13g2_sram/lef/RM_IHPSG13_1P_64x64_c2_bm_bist.lef
-# The script writes the netlist and, beside it, timing.rpt with the worst path of each kind
-# (register or input port to register or output port), estimate.rpt, timing_paths.rpt and
-# timing_ends.rpt.
+# The script writes the netlist and, beside it, timing.rpt with the area and the worst path of each
+# kind (register or input port to register or output port), results.rpt, estimate.rpt,
+# timing_paths.rpt and timing_ends.rpt. The block run needs the estimate's path of each register kind.
 SYNTH_THREADS ?= 4
 SYNTH_TOP ?= imb_top
 SYNTH_SDC ?= syn/imb_top.sdc
 SYNTH_CMD = gatesyn tools/synth.tcl -top $(SYNTH_TOP) $(addprefix -lib ,$(SYNTH_LIBS)) $(addprefix -lef ,$(SYNTH_LEFS)) \
-            -sdc $(SYNTH_SDC) -define IMB_SRAM_MACROS -threads $(SYNTH_THREADS)
+            -sdc $(SYNTH_SDC) -define IMB_SRAM_MACROS -threads $(SYNTH_THREADS) \
+            -require_estimate $(if $(filter imb_top,$(SYNTH_TOP)),1,0)
 
 # layout build: synthesis for the layout flow, with the stage files that guide the equivalence checker
 PNR_CORES ?= 5
