@@ -157,7 +157,11 @@ are the synthesis estimate of the layout, taken from the timing report that `mak
 folder. The constraints (syn/) give the clock 1.5 ns of setup uncertainty, 0.3 ns of source jitter and 1.2 ns of
 margin for what synthesis cannot see before layout. The layout flow reads the same constraints, so `make pnr` also
 times the routed paths against 1.5 ns. `make synth SYNTH_TOP=imb_osd` synthesizes the post-processor alone with the
-unit constraints of syn/imb_unit.sdc. The longer proofs that stay outside CI run with `make formal-extra`: the full
+unit constraints of syn/imb_unit.sdc, and any other unit can be named the same way. The timing report of a unit run
+gives its cells and area and the same four kinds of path. A kind that the unit does not have is written with the
+timing tool's own line that no path is found, and a register-to-register path that the synthesis estimate leaves out
+is given at an ideal clock only. A missing section still fails the target.
+The longer proofs that stay outside CI run with `make formal-extra`: the full
 convergence proofs (at Z 2, 3 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the
 post-processor at Z 2, 3 and 4, the order proof with the post-processor for any valid bank, and its progress proof
 together with the order rules (known issues `formal-converged-z`, `formal-osd` and `formal-time`). Bounded forms of
