@@ -319,7 +319,7 @@ def write_report(path, table, missed, waivers, covers, header):
         where = f"{Path(name).name}:{line}"
         title = label or "(unnamed)"
         if count is None:
-            state = "not reported"
+            state = "no coverage data"
         else:
             state = f"{count} hits, {instances_hit}/{instances} instances hit"
         out.append(f"  {where:28} {title:28} {state}")
@@ -340,7 +340,6 @@ def main():
     parser.add_argument("--waivers", default=str(ROOT / WAIVERS), help="exclusions: file, line, reason")
     parser.add_argument("--target", type=float, default=TARGET, help="percent of lines and branches")
     parser.add_argument("--no-run", action="store_true", help="use the data already in the build folder")
-    parser.add_argument("--require-covers", action="store_true", help="fail when a cover property is not hit")
     args = parser.parse_args()
 
     args.build = Path(args.build).resolve()
@@ -396,6 +395,7 @@ def main():
     line_percent = percent(lines_hit, lines)
     branch_percent = percent(branches_hit, branches)
     covers_missed = [row for row in covers if not row[3]]
+    covers_unread = [row for row in covers if row[3] is None]
     print(f"report {report}")
     print(f"lines {lines_hit}/{lines} ({line_percent:.1f}%), branches {branches_hit}/{branches} "
           f"({branch_percent:.1f}%), target {args.target:g}%")
@@ -410,8 +410,14 @@ def main():
         failures.append(f"line coverage below {args.target:g}%")
     if branch_percent < args.target:
         failures.append(f"branch coverage below {args.target:g}%")
-    if args.require_covers and covers_missed:
-        failures.append(f"{len(covers_missed)} cover properties not hit")
+    if not covers:
+        failures.append(f"no cover property found in {SVA_DIR}")
+    for name, line, label, count, _, _ in covers_missed:
+        state = "has no coverage data" if count is None else "not hit"
+        failures.append(f"cover property {Path(name).name}:{line} {label or '(unnamed)'} {state}")
+    if covers_missed:
+        failures.append(f"{len(covers_missed)} of {len(covers)} cover properties missed, "
+                        f"{len(covers_unread)} of them without coverage data")
     for failure in failures:
         print(f"coverage: {failure}")
     return 1 if failures else 0
