@@ -1709,6 +1709,11 @@ the rest on the reduced build), runs the unit testbenches, merges the results, s
 the exclusions of dv/coverage_waivers.txt (each with its reason) and fails when the merged figure is below 90% of
 lines or of branches. The report gives the figure of the full-size build alone on a line of its own.
 
+Every cover property of the bound checkers (dv/sva) must be hit. The target fails on a cover property with no hit,
+and on one that the merged data holds no record of, and prints a line naming the checker file, the line and the
+label of each. It also fails when it finds no cover property in the checkers at all. With ``--no-run`` the report
+is made again from the data already in the build folder, without running the tests.
+
 .. list-table:: Coverage of the design with the erasure-aware priors (``make coverage`` in the CI script runs, seed 1, random seeds 1 to 8)
    :header-rows: 1
 

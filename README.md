@@ -212,7 +212,8 @@ net). `make test` runs the model's self-checks, writes the model vectors and run
 the event-driven simulator and the reduced-build tests in Verilator (with `TEST_SIM=sim`, the event-driven simulator
 alone). `make coverage` builds the reduced and the
 full-size design in Verilator, runs the tests, the full-size replays and the random-geometry regression (8 seeds of
-250 decided jobs) with line and branch coverage, and fails when the merged figure is below 90%. `make formal` runs
+250 decided jobs) with line and branch coverage, and fails when the merged figure is below 90% or a cover
+property of the checkers is not hit. `make formal` runs
 the SymbiYosys proofs of the reduced build, which Formal proofs (in dv/formal) lists with their depths. `make
 mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined
 in tools/tools.mk.
