@@ -157,7 +157,11 @@ are the synthesis estimate of the layout, taken from the timing report that `mak
 folder. The constraints (syn/) give the clock 1.5 ns of setup uncertainty, 0.3 ns of source jitter and 1.2 ns of
 margin for what synthesis cannot see before layout. The layout flow reads the same constraints, so `make pnr` also
 times the routed paths against 1.5 ns. `make synth SYNTH_TOP=imb_osd` synthesizes the post-processor alone with the
-unit constraints of syn/imb_unit.sdc. The longer proofs that stay outside CI run with `make formal-extra`: the full
+unit constraints of syn/imb_unit.sdc, and any other unit can be named the same way. The timing report of a unit run
+gives its cells and area and the same four kinds of path. A kind that the unit does not have is written with the
+timing tool's own line that no path is found, and a register-to-register path that the synthesis estimate leaves out
+is given at an ideal clock only. A missing section still fails the target.
+The longer proofs that stay outside CI run with `make formal-extra`: the full
 convergence proofs (at Z 2, 3 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the
 post-processor at Z 2, 3 and 4, the order proof with the post-processor for any valid bank, and its progress proof
 together with the order rules (known issues `formal-converged-z`, `formal-osd` and `formal-time`). Bounded forms of
@@ -208,7 +212,8 @@ net). `make test` runs the model's self-checks, writes the model vectors and run
 the event-driven simulator and the reduced-build tests in Verilator (with `TEST_SIM=sim`, the event-driven simulator
 alone). `make coverage` builds the reduced and the
 full-size design in Verilator, runs the tests, the full-size replays and the random-geometry regression (8 seeds of
-250 decided jobs) with line and branch coverage, and fails when the merged figure is below 90%. `make formal` runs
+250 decided jobs) with line and branch coverage, and fails when the merged figure is below 90% or a cover
+property of the checkers is not hit. `make formal` runs
 the SymbiYosys proofs of the reduced build, which Formal proofs (in dv/formal) lists with their depths. `make
 mutants` runs the planted faults of the units listed in dv/mutants/enabled_units.txt. The tool commands are defined
 in tools/tools.mk.
