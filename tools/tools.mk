@@ -11,6 +11,11 @@ export IMB_SIM_CMD
 IMB_SIM_ELAB_CMD ?= poppy elab -f {filelist} --top {top}
 export IMB_SIM_ELAB_CMD
 
+# an error or failed assertion of a running test, as the simulator reports it (a planted fault is killed only by a
+# failure that follows the testbench's start line)
+IMB_SIM_ERROR_PATTERN ?= ^ERROR: .*\n +Time: [0-9]+ +Scope:
+export IMB_SIM_ERROR_PATTERN
+
 # random two-state start of the design for the random-initial-state test
 IMB_SIM_RANDOM_INIT ?= --two-state=random:{seed} --two-state-module imb_top
 export IMB_SIM_RANDOM_INIT
