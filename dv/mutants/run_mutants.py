@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Apply each planted fault of the enabled units to a copy of the tree and run its catching test.
 
-A row is killed when its test fails, the testbench's cycle watchdog included. A build error or a wall-clock
-time-out of the runner is no kill. Rows expected to survive (equivalent or waived) run every listed test.
+A row is killed when its test started and then failed a check or an assertion, or reached the testbench's cycle
+watchdog. A build error, a run that never started or that ended without such a failure, and a wall-clock time-out
+of the runner are no kill. Rows expected to survive (equivalent or waived) run every listed test.
 """
 import argparse
 import concurrent.futures
@@ -21,6 +22,11 @@ ENABLED = HERE / "enabled_units.txt"
 WAIVERS = HERE / "waivers.tsv"
 EQUIVALENT = HERE / "equivalent.txt"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
+
+# the testbench's first line of a run, before the reset
+START_LINE = re.compile(r"^INFO: \d+: test (\S+), seed \d+$", re.M)
+# failures that the testbench reports: a failed check, the end of a failed test and the cycle watchdog
+TESTBENCH_FAILURE = re.compile(r"^(ERROR: \d+: |TEST FAILED|FAIL checks=)", re.M)
 
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests as runner  # noqa: E402
@@ -101,6 +107,23 @@ def build_check(tests, tree, work):
     return True
 
 
+def test_argument(test):
+    return "replay" if test.startswith("replay_") else test
+
+
+def failure(test, text):
+    """How a failed run ended: killed only when the test started and then failed a check or an assertion."""
+    if "runner: timed out after" in text:
+        return "time-out"
+    start = next((match for match in START_LINE.finditer(text) if match.group(1) == test_argument(test)), None)
+    if start is None:
+        return "no build"
+    rest = text[start.end():]
+    if TESTBENCH_FAILURE.search(rest) or re.search(os.environ["IMB_SIM_ERROR_PATTERN"], rest, re.M):
+        return "killed"
+    return "no failure"
+
+
 def run_row(row, build, vectors, every_test):
     work = build / row["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -143,9 +166,7 @@ def run_row(row, build, vectors, every_test):
     for test in tests:
         if states[test] == "FAIL":
             test_log = (work / "run" / "logs" / f"{test}-sim.log").read_text(errors="replace")
-            if "runner: timed out after" in test_log:
-                return row, "time-out", test
-            return row, "killed", test
+            return row, failure(test, test_log), test
     return row, "survived", "-"
 
 
@@ -168,7 +189,7 @@ def main():
     if not args.build or not args.vectors:
         parser.error("--build and --vectors are needed to run rows")
 
-    for name in ("IMB_SIM_CMD", "IMB_SIM_ELAB_CMD"):
+    for name in ("IMB_SIM_CMD", "IMB_SIM_ELAB_CMD", "IMB_SIM_ERROR_PATTERN"):
         if not os.environ.get(name):
             print(f"mutants: {name} is not set, so no row can run")
             return 1
@@ -206,10 +227,11 @@ def main():
 
     counts = {state: outcomes.count(state) for state in
               ("killed", "equivalent", "survived", "waived", "unexpected", "no build", "line gone", "time-out",
-               "no result")}
+               "no failure", "no result")}
     print("mutants: " + ", ".join(f"{count} {state}" for state, count in counts.items()))
     # an equivalent or waived row that a test kills contradicts its proof or its reason
-    bad = sum(counts[state] for state in ("survived", "unexpected", "no build", "line gone", "time-out", "no result"))
+    bad = sum(counts[state] for state in ("survived", "unexpected", "no build", "line gone", "time-out", "no failure",
+                                          "no result"))
     return 1 if bad else 0
 
 

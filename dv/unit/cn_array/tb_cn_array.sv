@@ -35,6 +35,7 @@ module tb_cn_array;
 
   int unsigned checks = 0;
   int unsigned mismatches = 0;
+  int unsigned seed = 1;
   int unsigned issues = 0;
   string test_name = "reset";
 
@@ -632,6 +633,9 @@ module tb_cn_array;
   endtask
 
   initial begin
+    void'($value$plusargs("SEED=%d", seed));
+    $display("INFO: %0t: test unit_cn_array, seed %0d", $time, seed);
+
     norm  = NORM_RESET;
     clear = 1'b0;
     scramble_inputs();

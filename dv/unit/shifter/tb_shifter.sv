@@ -26,6 +26,7 @@ module tb_shifter;
 
   int unsigned checks = 0;
   int unsigned mismatches = 0;
+  int unsigned seed = 1;
 
   always #5 clk = ~clk;
 
@@ -636,6 +637,9 @@ module tb_shifter;
   endtask
 
   initial begin
+    void'($value$plusargs("SEED=%d", seed));
+    $display("INFO: %0t: test unit_shifter, seed %0d", $time, seed);
+
     z = Z_W'(2);
     shift = '0;
     stimulus = '0;
