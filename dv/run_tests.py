@@ -42,6 +42,7 @@ TESTS = [
     ("port_toggle", "small"),
     ("port_slice_full", "small"),
     ("port_admission", "small"),
+    ("port_admission_release", "small"),
     ("port_rule_a", "small"),
     ("port_flush", "small"),
     ("port_reset", "small"),

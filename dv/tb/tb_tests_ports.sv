@@ -13,6 +13,7 @@ package tb_tests_ports_pkg;
   localparam logic [31:0] OSD_RESET = 32'h0004_0000 | (32'((K_MAX < 32) ? K_MAX : 32) << 8);
   localparam int unsigned TABLE_WAIT_MAX = 31;
   localparam int unsigned WAIT_ANY = 1000;
+  localparam int unsigned RELEASE_MARGIN = 8;
   localparam int unsigned LLR_END = REG_CFG_LLR_BASE + 64 * NB_MAX;
   localparam int unsigned SUPPORT_END = REG_CFG_SUPPORT_BASE + 128 * NB_MAX;
 
@@ -356,6 +357,47 @@ package tb_tests_ports_pkg;
           break;
         end
       end
+    endtask
+
+    // the held last beat is taken once the running job's remaining bound leaves room for the new job
+    static task automatic test_admission_release();
+      tb_code code;
+      tb_job jobs[3];
+      int unsigned id;
+      int unsigned slack;
+      longint unsigned room;
+
+      code = small_code(1);
+      start(code);
+      for (int round = 0; round < 3; round++) begin
+        slack = 40 + 30 * round;
+        code.deadline = code.job_cycles() + slack;
+        tb_lib::program_code(code);
+        tb_lib::commit(1'b0);
+        tb_scoreboard_state::clear_received();
+        jobs[0] = tb_lib::new_job(code, 10 * round + 1, JOB_STUCK, 16'(rand32()));
+        jobs[1] = tb_lib::new_job(code, 10 * round + 2, JOB_ZERO, 16'(rand32()));
+        jobs[2] = tb_lib::new_job(code, 10 * round + 3, JOB_ZERO, 16'(rand32()));
+        for (int index = 0; index < 3; index++) tb_lib::expect_job(jobs[index]);
+        clear_log();
+        for (int index = 0; index < 3; index++) id = push_beats(jobs[index], 0, 2, 0);
+        wait_beat(id, 2000, "admission release");
+
+        // R is taken as the running job's J(b) less the cycles since its last beat was accepted. The second
+        // job's last beat fits once R is down to the slack, and the sixth acceptance follows it out of the slice.
+        if (accept_cycles.size() != 6) begin
+          tb_error($sformatf("admission release: %0d beats accepted, expected 6", accept_cycles.size()));
+        end else begin
+          room = accept_cycles[1] + code.job_cycles() - slack;
+          tb_info($sformatf("admission release: slack %0d, last beat taken %0d cycles after room", slack,
+                            longint'(accept_cycles[5]) - longint'(room)));
+          if (accept_cycles[5] > room + RELEASE_MARGIN)
+            tb_error($sformatf("admission release: last beat taken %0d cycles after the running job left room",
+                               accept_cycles[5] - room));
+        end
+        tb_lib::drain(5000);
+      end
+      if (tb_scoreboard_state::timeouts != 0) tb_error("admission release: a job timed out");
     endtask
 
     // rule a with both windows taken closes the open job, and the new first beat waits in the slice
@@ -876,6 +918,7 @@ package tb_tests_ports_pkg;
         "port_toggle": test_toggle();
         "port_slice_full": test_slice_full();
         "port_admission": test_admission();
+        "port_admission_release": test_admission_release();
         "port_rule_a": test_rule_a();
         "port_flush": test_flush_held();
         "port_reset": test_reset_held(2, 5);
