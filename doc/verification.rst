@@ -698,6 +698,10 @@ at seed 1).
    * - ``port_admission``
      - a last beat held in the input slice by the admission rule behind a long job and after a 2,000-cycle stall of
        the decision stream, then taken, no timeout
+   * - ``port_admission_release``
+     - a last beat held by the admission rule behind a job that runs to its cap, at three deadlines of J(b) plus 40,
+       70 and 100 cycles. R is taken as the running job's J(b) less the cycles since its last beat was accepted, and
+       the beat behind the held one must be accepted within 8 cycles of R falling to DEADLINE(b) - J(b), no timeout
    * - ``port_rule_a``
      - rule a with both windows taken, the new job's first beat waits in the slice
    * - ``port_flush``
@@ -1233,18 +1237,31 @@ bank with a job in flight never changing, and the unit invariants listed in each
 Planted faults
 --------------
 
-``make mutants`` applies each row of dv/mutants/mutants.tsv (86 one-line faults, the first 30 drawn once with shuf,
+``make mutants`` applies each row of dv/mutants/mutants.tsv (96 one-line faults, the first 30 drawn once with shuf,
 15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree. These are deliberate
 test bugs and never part of the design. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and
 every unit is listed. The equivalence proofs of the surviving rows (dv/mutants/equivalence) run first.
 
 Each copy is first elaborated by the event-driven simulator, with the file list and top of every design that the
-row's tests compile. A copy that does not elaborate ends as a build error, which is no kill and fails the target. A
-row is then run with its catching test, the first test of its test column, in the event-driven simulator, and it is
-killed when that test fails, the testbench's cycle watchdog included. A wall-clock time-out (900 s) is no kill. The
-other tests of the column are the tests drawn for the row and are not run for a row that is expected to be killed.
-The rows proved equivalent or waived run every test of their column, and the target fails when one of them is
-killed or when any other row survives.
+row's tests compile. A copy that does not elaborate ends as a build error (``no build``), which is no kill and fails
+the target. A row is then run with its catching test, the first test of its test column, in the event-driven
+simulator. The top-level and the unit testbenches print a start line (``test NAME, seed N``) at time 0, after the
+simulator has built the design. A row is killed only when the log of its failed test holds that start line, naming
+the test, and after it a failure. The failure must be a failed testbench check, the testbench's failed end or its
+cycle watchdog (``TEST FAILED``, or ``FAIL`` from a unit testbench), or an error or failed assertion that the
+simulator reports during the run. That last form is matched by ``IMB_SIM_ERROR_PATTERN``, which is set with the
+simulator command. A failed test without the start line ends as ``no build``, and one that started and ended without
+such a failure ends as ``no failure``. Both fail the target, as does a wall-clock time-out (900 s). The other tests
+of the column are the tests drawn for the row and are not run for a row that is expected to be killed. The rows
+proved equivalent or waived run every test of their column, and the target fails when one of them is killed or when
+any other row survives.
+
+The elaboration does not catch every build error. A DPI import of a routine that no library holds elaborates, but
+the simulator refuses to load the design before the run starts. This was shown with the line
+``import "DPI-C" function bit imb_busy_probe(); assign core_regfile_busy_o = imb_busy_probe();`` in place of the busy
+flag's assignment in imb_core_control.sv (line 481), applied to a copy in the build folder and run through the
+runner's row function (``run_row``) with ``smoke``. Before the start-line check the row ended as killed (2.5 s), and
+with it as ``no build`` (2.0 s). The fault is not a row of the table.
 
 Before the post-processor, the CI run of the first 50 rows killed 43, five were proved equivalent and two were waived
 (2,012 s). Of the first 30 rows, 26 are killed, and four (M11, M16, M29 and M30) change only the reset value of a
@@ -1606,6 +1623,108 @@ test whose count passes 32,767, kills M87 and leads its row. ``erasure_off`` kil
 imb_core_control.sv was drawn, so the erased field of the core token has no row of its own (it is checked by the
 core checker's token assertion). The table now has 88 rows: 78 killed, 8 equivalent and 2 waived, the last two
 rows run alone (``dv/mutants/run_mutants.py --only M87,M88``).
+
+With the start-line check in the runner, ``make mutants`` (``SIM_JOBS=3``) was run on the 88 rows on the shared
+machine (load average 16 to 38). Every row ended as before, with 78 killed, 8 equivalent and 2 waived, and no row
+ended as ``no build``, ``no failure`` or ``time-out``. The run took 601 s of wall time and 788 s of CPU time, vectors
+and proofs included.
+
+A sixth draw added 8 rows (M89 to M96, 4 in control logic and 4 in data paths) on imb_core_control.sv, the core's job
+state machine with its verdicts, result token, buffer release and remaining time. Four earlier rows (M10, M24, M25 and
+M33) had followed their lines into that file when the core was split, and those lines were not drawn again. The seed
+and count were fixed before the draw (``dv/mutants/draw_mutants.py --append --files imb_core_control.sv --count 8
+--seed imb-core-control``, where ``--files`` takes the file name). Each row's tests are the core's tests of the first
+draw followed by ``replay_osd_sliding``, ``osd_expiry``, ``replay_erasure_limit``, ``erasure_limit`` and
+``replay_sliding_basic`` (``--tests``). The table was committed before any of its new rows was run.
+
+.. list-table:: Rows of the sixth draw
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Line
+     - Kind
+     - Fault
+     - Result
+   * - M89
+     - core
+     - imb_core_control.sv:226
+     - control
+     - a cap verdict is taken in every state except decoding
+     - killed, ``replay_random_bb``
+   * - M90
+     - core
+     - imb_core_control.sv:380
+     - data
+     - the token load defaults to 1 ahead of the state case
+     - proved equivalent
+   * - M91
+     - core
+     - imb_core_control.sv:290
+     - control
+     - a confidence pass start leaves the pass marked idle
+     - killed, ``replay_random_bb``
+   * - M92
+     - core
+     - imb_core_control.sv:458
+     - control
+     - a buffer is released only when a token handshake and the end of a middle window coincide
+     - killed, ``replay_random_bb``
+   * - M93
+     - core
+     - imb_core_control.sv:245
+     - control
+     - the check-only sweep's verdict leaves the sweep pending
+     - killed, ``replay_random_bb``
+   * - M94
+     - core
+     - imb_core_control.sv:472
+     - data
+     - the remaining time counts up instead of down
+     - killed, ``port_admission_release``
+   * - M95
+     - core
+     - imb_core_control.sv:425
+     - data
+     - the token loads in every cycle of the decoding and token states
+     - killed, ``replay_random_bb``
+   * - M96
+     - core
+     - imb_core_control.sv:418
+     - data
+     - after the post-processor only a middle window loads a token
+     - killed, ``replay_osd_sliding``
+
+Each new row was run through the runner's row function against the tests of its column, one at a time and in order,
+until one killed it (three rows side by side). M89, M91, M92, M93 and M95 were killed by their first test in 5 to 6 s,
+each by a bound checker assertion (the core's latency bound, the release of a buffer with its token, or the release of
+a free buffer). M96 survived ``replay_random_bb``, ``replay_converge_1_to_6`` and ``timeout``, and
+``replay_osd_sliding`` killed it in 8 s. That test now leads its row.
+
+M90 passed all eight tests of its column (207 s in all). ``token_load`` is set to 0 ahead of the state case, and
+every arm of the case, the default arm included, sets it again. It is proved equivalent by the equivalence method
+(dv/mutants/equivalence), with ``token_load`` as the held-back net. Its control C4, which loads a token in every idle
+cycle, fails the same harness at depth 3.
+
+M94 passed all eight tests as well (207 s). With it the remaining time R grows while a job decodes, so the admission
+rule holds a queued last beat until the decoder is idle, which none of those tests waits on. ``port_admission``, which
+was not in the row, fails with it (13 beats accepted during the stall instead of 14). A new test,
+``port_admission_release``, checks the release point itself. It takes R as the running job's J(b) less the cycles
+since that job's last beat was accepted, which is the bound that J(b) gives, and asks that the held beat is taken
+within 8 cycles of R + J(b) reaching DEADLINE(b). The margin of 8 cycles is that of ``port_admission``. On the design
+the beat behind it was accepted 4 cycles after that point at all three deadlines, in the event-driven simulator and
+in Verilator. With M94 it came 22, 52 and 82 cycles after it, and the row is killed (3 s). The new test leads the row,
+followed by ``port_admission``.
+
+No draw can fall on the erased field of the core token, because its lines copy the attempt's count and no operator
+applies to them. The field is checked by the core checker's token assertion, which kills M87, and by the replays
+that read an erased bit or a limit reject.
+
+After the sixth draw, ``make mutants`` (``SIM_JOBS=3``) was run on the whole table of 96 rows on the shared machine
+(load average 13 to 31). It ran the 13 equivalence configurations (nine rows and four controls, each with its
+expected result) and every row, and ended with 85 killed, 9 equivalent and 2 waived rows. No row survived, and none
+ended as ``no build``, ``no failure`` or ``time-out``. The first 88 rows ended exactly as in the run before the draw,
+each with the same catching test. The run took 635 s of wall time and 902 s of CPU time, vectors and proofs included.
 
 Formal proofs
 -------------
