@@ -676,15 +676,15 @@ bind imb_decision imb_formal_decision_mirror_sva u_formal_decision_mirror_sva (.
 bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
     .*,
     .post_q(u_posterior.post_q),
-    .core_idle(u_control.state_q == CORE_IDLE),
+    .core_idle(u_control.state_q == imb_pkg::CORE_IDLE),
     .sched_idle(u_scheduler.state_q == 2'd0),
     .sched_history_valid(|u_scheduler.history_valid_q),
     .cn_valid_s3(u_cn_array.cn_valid_s3_q),
     .cn_valid_s4(u_cn_array.cn_valid_s4_q),
     .verdict_valid(u_convergence.verdict_valid_q),
     .carry_busy(carry_s2_q || u_carry.pending_q),
-    .core_hold((u_control.state_q == CORE_FINISH)
-               || ((u_control.state_q == CORE_TOKEN) && (u_control.token_q.status == STATUS_DECODED))),
+    .core_hold((u_control.state_q == imb_pkg::CORE_FINISH)
+               || ((u_control.state_q == imb_pkg::CORE_TOKEN) && (u_control.token_q.status == imb_pkg::STATUS_DECODED))),
     .init_wr_valid_q(u_init.init_wr_valid_q),
     .post_we(u_posterior.post_we),
     .job_nb(u_control.job_cfg_q.geometry.nb),
