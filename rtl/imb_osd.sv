@@ -75,8 +75,7 @@ module imb_osd
   // between the stages
   osd_group_t                           select_build_group;
   logic             [   OSD_GROUPS-1:0] build_elim_load;
-  logic             [    OSD_GROUP-1:0] build_elim_valid;
-  window_syndrome_t [    OSD_GROUP-1:0] build_elim_column;
+  osd_column_t      [    OSD_GROUP-1:0] build_elim_column;
   osd_record_t      [        K_MAX-1:0] build_sweep_record;
   osd_elim_result_t                     elim_sweep_result;
   logic             [        K_MAX-1:0] sweep_build_winner;
@@ -220,7 +219,6 @@ module imb_osd
       .osd_build_fetch_i    (osd_build_fetch),
       .osd_build_patch_i    (osd_build_patch),
       .build_elim_load_o    (build_elim_load),
-      .build_elim_valid_o   (build_elim_valid),
       .build_elim_column_o  (build_elim_column),
       .build_sweep_record_o (build_sweep_record),
       .sweep_build_winner_i (sweep_build_winner),
@@ -235,7 +233,6 @@ module imb_osd
       .osd_elim_first_i    (first_q),
       .core_elim_residual_i(core_osd_residual_i),
       .build_elim_load_i   (build_elim_load),
-      .build_elim_valid_i  (build_elim_valid),
       .build_elim_column_i (build_elim_column),
       .osd_elim_step_i     (osd_elim_step),
       .osd_elim_finish_i   (osd_elim_finish),

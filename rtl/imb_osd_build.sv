@@ -15,12 +15,11 @@ module imb_osd_build
     input osd_group_t select_build_group_i,
 
     // load of group g into the elimination, then the patch pass over the records
-    input  logic             [OSD_GROUPS-1:0] osd_build_load_i,
-    input  logic             [OSD_GROUPS-1:0] osd_build_fetch_i,
-    input  logic             [OSD_GROUPS-1:0] osd_build_patch_i,
-    output logic             [OSD_GROUPS-1:0] build_elim_load_o,
-    output logic             [ OSD_GROUP-1:0] build_elim_valid_o,
-    output window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_o,
+    input  logic        [OSD_GROUPS-1:0] osd_build_load_i,
+    input  logic        [OSD_GROUPS-1:0] osd_build_fetch_i,
+    input  logic        [OSD_GROUPS-1:0] osd_build_patch_i,
+    output logic        [OSD_GROUPS-1:0] build_elim_load_o,
+    output osd_column_t [ OSD_GROUP-1:0] build_elim_column_o,
 
     // records in list order
     output osd_record_t      [K_MAX-1:0] build_sweep_record_o,
@@ -190,12 +189,12 @@ module imb_osd_build
     end
   end
 
-  assign build_elim_load_o   = osd_build_load_i;
-  assign build_elim_column_o = column;
+  assign build_elim_load_o = osd_build_load_i;
 
   always_comb begin
     for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
-      build_elim_valid_o[offset] = source[offset].valid;
+      build_elim_column_o[offset].valid  = source[offset].valid;
+      build_elim_column_o[offset].column = column[offset];
     end
   end
 

@@ -9,10 +9,9 @@ module imb_osd_elim
     input window_syndrome_t core_elim_residual_i,
 
     // columns of one candidate group, list order
-    input logic             [OSD_GROUPS-1:0] osd_elim_first_i,
-    input logic             [OSD_GROUPS-1:0] build_elim_load_i,
-    input logic             [ OSD_GROUP-1:0] build_elim_valid_i,
-    input window_syndrome_t [ OSD_GROUP-1:0] build_elim_column_i,
+    input logic        [OSD_GROUPS-1:0] osd_elim_first_i,
+    input logic        [OSD_GROUPS-1:0] build_elim_load_i,
+    input osd_column_t [ OSD_GROUP-1:0] build_elim_column_i,
 
     // one candidate a step, then the result
     input  logic                               osd_elim_step_i,
@@ -110,9 +109,9 @@ module imb_osd_elim
     for (int unsigned position = 0; position < STORE; position++) begin
       if (load) begin
         if (position + OSD_GROUP >= STORE) begin
-          column_d[position] = column_t'(build_elim_column_i[position-TOP]);
+          column_d[position] = column_t'(build_elim_column_i[position-TOP].column);
           combination_d[position] = load_combination[position-TOP];
-          valid_d[position] = build_elim_valid_i[position-TOP];
+          valid_d[position] = build_elim_column_i[position-TOP].valid;
         end else begin
           column_d[position] = column_q[position+OSD_GROUP];
           combination_d[position] = combination_q[position+OSD_GROUP];

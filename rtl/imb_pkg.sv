@@ -455,6 +455,12 @@ package imb_pkg;
     logic [OSD_ORDER_MAX-1:0] dep_valid;
   } osd_elim_result_t;
 
+  // column of one list position, from the column builder to the elimination
+  typedef struct packed {
+    logic valid;
+    window_syndrome_t column;
+  } osd_column_t;
+
   // record of one list position, from the column builder to the sweep
   typedef struct packed {
     logic [OSD_KEY_W-1:0] key;
