@@ -392,14 +392,16 @@ taking its record by a one-hot compare of positions.
 Column builder and elimination
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For a candidate (c, i) and every block-row b below MB whose slot names block-column c with shift s, the builder sets check
-(b, (i - s) mod Z) of the candidate's column. A table of shifts per block-row and block-column is registered with the
-job. The elimination holds K_MAX + 1 columns of MB_MAX x Z_MAX bits, the candidates' columns in list order and the
-residual, and with each a combination vector of K_MAX bits. A step takes the column at list position j, which a
-register copies from the storage in the cycle before. If it has a bit in a check that is no pivot yet, the lowest such
-check becomes the pivot of j, and every later column and the residual with a bit in that check are XORed with column
-j, and their combination vectors with j's. Otherwise j is a non-pivot and its combination vector is its dependency d.
-After the last step the residual column is zero exactly when OSD succeeds, and its combination vector is x0.
+For a candidate (c, i) and every block-row b below MB whose slot names block-column c with shift s, the builder sets
+check (b, (i - s) mod Z) of the candidate's column. A table of shifts per block-row and block-column is registered with
+the job. Each group reaches the elimination as a packed array of 8 column entries (``osd_column_t``, a valid bit and the
+column), beside the one-hot load of its group. The elimination holds K_MAX + 1 columns of MB_MAX x Z_MAX bits, the
+candidates' columns in list order and the residual, and with each a combination vector of K_MAX bits. A step takes the
+column at list position j, which a register copies from the storage in the cycle before. If it has a bit in a check that
+is no pivot yet, the lowest such check becomes the pivot of j, and every later column and the residual with a bit in
+that check are XORed with column j, and their combination vectors with j's. Otherwise j is a non-pivot and its
+combination vector is its dependency d. After the last step the residual column is zero exactly when OSD succeeds, and
+its combination vector is x0.
 
 The row-compacted form of the plan (only the at most 6 K checks that the candidates touch) is not used. Mapping a
 check to its compacted row at 8 candidates a cycle needs 48 lookups of a 512-entry row map a cycle, which is larger

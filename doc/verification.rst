@@ -1366,7 +1366,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_sliding`` (checker rule below)
    * - M64
      - osd
-     - imb_osd.sv:175
+     - imb_osd.sv:174
      - control
      - candidate groups are patched outside the patch state
      - killed, ``replay_osd_fail``
