@@ -103,12 +103,15 @@ the two erasure points that miss.
      - 2.52e-2
      - -0.2%
 
-The bb144 point at p = 0.04 is within the target by 0.1%. At normalization 12/16 the same comparison misses the
-target on bb144 (failure rate -33% at p = 0.04 and -35% at p = 0.05), so the reset value of the factor is 14/16. The
-error rates were moved up after a first run at lower rates, where 5 to 25 failures per point could not resolve a 10%
-difference. bb90_r2 is reported but not gated, for the same reason at p = 0.01. The run also sweeps the prior scale
-(largest prior 12, 14 and 16) and the factor (10 to 14), and reports converged frames and mean iterations at D = 4
-and D = 1 (bb144 at p = 0.04: 12,161 and 12,453 converged, 6.69 and 4.13 mean iterations).
+The bb144 point at p = 0.04 is within the target by 0.1%. Side runs of the same point with other seeds (13, 17, 19 and
+23, 20,000 patterns each, not gated, described under Erasure-aware priors) gave -9.1%, -11.9%, -10.2% and -7.4%, so
+the point misses the gate on two of four side seeds, each time with fewer failures in fixed point (known issue
+compare-seeds). At normalization 12/16 the same comparison misses the target on bb144 (failure rate -33% at p = 0.04
+and -35% at p = 0.05), so the reset value of the factor is 14/16. The error rates were moved up after a first run at
+lower rates, where 5 to 25 failures per point could not resolve a 10% difference. bb90_r2 is reported but not gated,
+for the same reason at p = 0.01. The run also sweeps the prior scale (largest prior 12, 14 and 16) and the factor (10
+to 14), and reports converged frames and mean iterations at D = 4 and D = 1 (bb144 at p = 0.04: 12,161 and 12,453
+converged, 6.69 and 4.13 mean iterations).
 
 In sliding-window mode ``make compare`` decodes 100,000 attempts per rate on toric4x6_r4, the toric code of Z 12 as a
 bivariate-bicycle code of two block-rows, in windows of W = 4 rounds with BPR 2 and C = 2, attempts of four windows
@@ -434,8 +437,97 @@ within 10% at every point, but acceptance misses the gate on hgp16 at p = 0.015 
 
 The hgp16 misses lie in convergence, not in the confidence pass. A separate run of 5,000 hgp16 patterns at p = 0.02,
 not gated, converged 2,039 frames in fixed point and 2,586 in floating point, and of the frames that both converged
-only 23 and 24 fell on opposite sides of the threshold. The cause was not traced further (known issue
-compare-erasure).
+only 23 and 24 fell on opposite sides of the threshold.
+
+The cause is an exact tie in the fixed-point format. At all three hgp16 rates the data prior rounds to 12 units
+(11.86, 11.99 and 12.15 in floating point at p = 0.02, 0.015 and 0.01). An unerased measurement column has prior 14,
+and its normalized message is 12 units in fixed point (14 x 14 / 16 truncated) against 12.25 in floating point. Where
+such a message of opposite sign meets a data column, the fixed-point posterior cancels to exactly 0, while the
+floating-point one is left at -0.39 at p = 0.02 (-0.26 at p = 0.015, -0.10 at p = 0.01). A zero posterior then blocks
+the frame twice. Its hard decision is "no error", which is wrong when the column is in error. And an erased
+measurement column, which has prior 0 and lies in one check only, takes its posterior from the smallest other
+magnitude of that check, which is now 0, so it stays at 0 as well. The floating-point decoder gives the same column a
+small magnitude of the right sign, and converges, while the fixed-point frame oscillates until the cap.
+
+The trace was made on side runs with seeds other than the gated ones (ordinary errors (11, 2), leakage (11, 402)),
+hgp16 at p = 0.02. In frame 15 (frames count from 0) data column 193 (block-column 12, lane 1) is in error. In the
+first iteration layer 6 sends it -12, which takes it from 12 to 0 in fixed point and from 11.857 to -0.393 in
+floating point. The erased measurement column 321 (block-column 20, lane 1) shares the check of layer 4 and holds 0
+from iteration 3 in fixed point, against +0.344 in floating point. Floating point converges at iteration 6, and fixed
+point reaches the cap without converging.
+
+On 5,000 patterns of these seeds floating point converged 2,553 frames and fixed point 2,029. 524 frames converged in
+floating point only and none in fixed point only. 509 of the 524 end with a column at exactly 0 in fixed point, and
+465 with an erased column at 0, 453 of them with an erased measurement column. In each of the 490 erased measurement
+columns stuck at 0 in these frames, the smallest other magnitude of the check is exactly 0 in fixed point and 0.30 to
+0.39 in floating point, and no check holds a second erased measurement column. The largest posterior magnitude in
+these frames is 36 units, so saturation plays no part. A rule that keeps every nonzero normalized magnitude at 1 or
+more leaves the fixed-point count at 2,029, and so does round-to-nearest normalization, because 12.25 still rounds to
+12.
+
+Two rules that break the tie were tried in the model only, on side runs, and were not applied to the design:
+
+- Round-up normalization, n = min(31, (m x alpha + 15) >> 4) for a magnitude m and the factor alpha in
+  sixteenths.
+- Step past zero. After the saturating write-back P' = clamp(P + delta), a P' of 0 with delta nonzero becomes +1 or
+  -1 with the sign of delta.
+
+Both close the hgp16 gap, but both push the failure rate of bb144 at p = 0.03, which meets the gate in the gated run
+(-1.9% in window mode, +1.7% with erasure-aware priors), past 10% on side seeds. Seed 13 is the seed option of the
+comparison script at 13 in place of 7, so its patterns are drawn like those of the gated run from another seed. The
+runs at seeds 17, 19 and 23 use the generator streams (s, 2) and (s, 402) at every rate. All runs hold 20,000 patterns
+per point.
+
+.. list-table:: Candidate rules on side seeds, difference of fixed point against floating point (not gated)
+   :header-rows: 1
+
+   * - Rule
+     - hgp16 erasure acceptance, p = 0.015 / 0.02, seeds 13 and 17
+     - bb144 window failure rate, p = 0.03, seeds 13 / 17 / 19 / 23
+     - bb144 erasure failure rate, p = 0.03, seeds 13 / 17 / 19 / 23
+     - bb144 OSD failure rate, p = 0.03, seed 13
+     - toric4x6_r4 sliding failure rate, p = 0.02, seed 13, 40,000 attempts
+     - Points missed in the whole run at seed 13
+   * - Truncation (design)
+     - -11.8% / -19.0%, -11.8% / -18.2%
+     - +1.1% / +2.6% / -2.7% / -0.5%
+     - -1.9% / -1.3% / -2.0% / -3.7%
+     - +5.8%
+     - not run
+     - 4 (sliding mode not run)
+   * - Round-up
+     - +1.0% / +2.3%, seed 17 not run
+     - +11.7% / +5.8% / +27.0% / +8.3%
+     - +10.8% / +11.0% / +12.3% / +7.7%
+     - +2.2%
+     - +7.4%
+     - 2
+   * - Step past zero
+     - -0.5% / -0.7%, -0.5% / -0.8%
+     - +24.1% / +8.9% / +24.9% / +4.0%
+     - +4.4% / +2.8% / +1.5% / +1.3%
+     - +31.7%
+     - +11.4%
+     - 3
+
+The points missed at seed 13 are bb144 OSD and erasure at p = 0.04 (-14.5% and -11.2%) and hgp16 erasure acceptance
+at p = 0.015 and 0.02 with truncation, bb144 window and erasure at p = 0.03 (+11.7% and +10.8%) with round-up, and
+bb144 window and OSD at p = 0.03 (+24.1% and +31.7%) and sliding mode at p = 0.02 (+11.4%) with step past zero.
+
+Step past zero hurts because its kick of one unit is a whole step of the format where the floating-point posterior
+moves by a fraction of a unit. It lets oscillating frames settle late on a wrong word. In the window run at seed 13 it
+has 22 accepted failures at bb144 p = 0.03 that truncation does not have, and 12 of them are frames that neither
+floating point nor truncation converges, which with the rule converge at iterations 10 to 31 on a wrong correction
+with confidence 8 to 14. The difference that decides these frames, 0.1 to 0.4 of a unit, lies below the resolution of
+the 8-bit posterior. Unbiased rounding keeps the tie, and a rule that breaks it moves a whole unit. The design
+therefore keeps the truncating normalization and the plain saturating write-back.
+
+The gated run stands as measured, with acceptance of hgp16 at -12.1% (p = 0.015) and -17.8% (p = 0.02), and it was
+not repeated, because design and model are unchanged and the run is deterministic. The side runs used other seeds and
+are not gated measurements (known issue compare-erasure).
+
+On the same side seeds the bb144 erasure point at p = 0.04, at -7.6% in the gated run, gave -11.2%, -11.1%, -9.9% and
+-4.0% with truncation, with fewer failures in fixed point (known issue compare-seeds).
 
 The same patterns decoded with the flags ignored (every prior from the table) are reported without a target. The
 erasure-aware priors raise acceptance and lower the failure rate of accepted frames at every point in both formats.

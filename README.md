@@ -132,10 +132,10 @@ changes below, which the specification states:
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
 | Cells and area at full size | none stated | 1,415,419 cells, 91,490 registers, 18.50 mm2 (1,383,999 cells, 86,445 registers and 18.06 mm2 before the erasure-aware priors) | `make synth` |
 | Cells of the erasure-aware priors (difference of two full-size runs) | about 20,000 to 25,000 cells, under 2% of the block (plan) | 31,420 cells (2.3%) and 5,045 registers, above the plan's estimate (known issue `area`) | `make synth` |
-| Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%) | `make compare` |
+| Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%); on side seeds, not gated, bb144 at p = 0.04 missed on two of four (known issue `compare-seeds`) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
-| Erasure-aware priors (every column erased with probability p, an erased column in error with probability one half, exact flags, erasure prior 0, limit off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | bb144 within 10% at every rate (worst -7.6%); hgp16 failure rate within 10%, acceptance missed at p = 0.015 (-12.1%) and p = 0.02 (-17.8%) (known issue `compare-erasure`) | `make compare` |
+| Erasure-aware priors (every column erased with probability p, an erased column in error with probability one half, exact flags, erasure prior 0, limit off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | bb144 within 10% at every rate (worst -7.6%), at p = 0.04 missed on two of four side seeds, not gated; hgp16 failure rate within 10%, acceptance missed at p = 0.015 (-12.1%) and p = 0.02 (-17.8%), traced to an exact tie of the fixed-point format and left as is (known issue `compare-erasure`) | `make compare` |
 | Erasure-aware priors against flags ignored, same patterns, fixed point | none stated | acceptance up and accepted-frame failure rate down at every point, for example bb144 at p = 0.05: 2,008 to 6,226 accepted, failure rate 0.159 to 0.069 | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (1,810 and 1,049), 99.8% and 99.6% on the full-size build alone, 106 of 106 cover properties hit | `make coverage` (in the 8-core CI script run) |
 | CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | 1,024 s (17 minutes), every target passed: 133 tests, 78 killed, 8 equivalent and 2 waived planted faults, 52 proof tasks | `.ci/run` (build/times.txt) |
