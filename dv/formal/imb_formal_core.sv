@@ -20,7 +20,10 @@ module imb_formal_core
     // 1 assumes the idle rules, which the idle tasks prove in the same environment
     parameter bit IDLE_LEMMAS = 1'b0,
     // lifting size of every bank with FIXED_CODE 0, 0 for any
-    parameter int unsigned BANK_Z = 0
+    parameter int unsigned BANK_Z = 0,
+    // 1 drops the holds of data that only cut paths read (descriptor tag and
+    // outcome, syndromes) and assumes rule 10 on the reset cycle's input only
+    parameter bit DATA_CUT = 1'b0
 ) (
     input logic                                 clk_i,
     input bank_cfg_array_t                      free_cfg_i,
@@ -204,6 +207,7 @@ module imb_formal_core
   // configuration, constant over the whole trace
   bank_cfg_array_t                           store_cfg;
   bank_cfg_array_t                           cfg_last_q;
+  bank_cfg_array_t                           cfg_first;
   logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
   logic            [BANKS-1:0][CYCLES_W-1:0] window_cycles;
 
@@ -218,7 +222,10 @@ module imb_formal_core
       if (FIXED_CODE) begin
         store_cfg[bank] = (bank == 1) ? TEST_CODE_SLIDING : TEST_CODE;
         store_cfg[bank].erasure = started_q ? cfg_last_q[bank].erasure : free_cfg_i[bank].erasure;
+        cfg_first[bank] = (bank == 1) ? TEST_CODE_SLIDING : TEST_CODE;
+        cfg_first[bank].erasure = free_cfg_i[bank].erasure;
       end else begin
+        cfg_first[bank] = free_cfg_i[bank];
         store_cfg[bank] = started_q ? cfg_last_q[bank] : free_cfg_i[bank];
       end
       store_job_cycles[bank] = job_bound(store_cfg[bank]);
@@ -234,9 +241,14 @@ module imb_formal_core
         assume (store_cfg[0].geometry.z == Z_W'(BANK_Z));
         assume (store_cfg[1].geometry.z == Z_W'(BANK_Z));
       end
-    end else begin
+    end else if (!DATA_CUT) begin
       assume (erasure_valid(store_cfg[0]));
       assume (erasure_valid(store_cfg[1]));
+    end else if (!started_q) begin
+      // Assumed on the input the fields are taken from, so that the held
+      // fields, which reach only the cut erased mask, leave the model.
+      assume (erasure_valid(cfg_first[0]));
+      assume (erasure_valid(cfg_first[1]));
     end
   end
 
@@ -392,10 +404,20 @@ module imb_formal_core
     end
   end
 
+  function automatic job_desc_t desc_held(job_desc_t desc);
+    job_desc_t held;
+    held = desc;
+    if (DATA_CUT) begin
+      held.tag = '0;
+      held.outcome = '0;
+    end
+    return held;
+  endfunction
+
   always_comb begin
     if (desc_wait_q) begin
       assume (ingest_core_desc_valid_i);
-      assume (ingest_core_desc_i == desc_last_q);
+      assume (desc_held(ingest_core_desc_i) == desc_held(desc_last_q));
     end
   end
 
@@ -531,7 +553,7 @@ module imb_formal_core
 
   always_comb begin
     for (int window = 0; window < WINDOWS; window++) begin
-      if (window_used_q[window] && started_q) begin
+      if (window_used_q[window] && started_q && !DATA_CUT) begin
         assume (ingest_core_syndrome_i[window] == syndrome_last_q[window]);
       end
       if (decision_core_expired_i[window]) begin
