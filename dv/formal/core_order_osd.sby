@@ -26,8 +26,8 @@ cutpoint w:*u_core.post_core_read_word_s1 w:*u_core.post_core_wb_flip_s4 w:*u_co
 prep -top imb_formal_core
 # The order rules are proved for any bank by task bmc and in full by extra/core_order_osd_full. This task keeps
 # only the progress bound, selected by its source line, which the count check guards.
-progress: select -assert-count 1 t:$check a:src=*imb_formal_core.sv:708.* %i
-progress: chformal -assert -remove t:$check a:src=*imb_formal_core.sv:708.* %i %n
+progress: select -assert-count 1 t:$check a:src=*imb_formal_core.sv:730.* %i
+progress: chformal -assert -remove t:$check a:src=*imb_formal_core.sv:730.* %i %n
 progress: select -assert-count 1 t:$check r:FLAVOR=assert %i
 
 [files]
