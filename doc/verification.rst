@@ -1652,9 +1652,11 @@ assumptions of each harness are listed in Formal proofs (Environment).
    * - ``latency_osd``
      - as ``latency`` with OSD enabled, within J(b) + O(b) for a job or final window and T(b) + O(b) - 2 for a middle
        window, with the post-processor replaced by a model that answers O(b) cycles after each start
-     - bounded at depth 90 (the first window after reset) at Z 2, 3 and 4, on the fixed sliding test code with OSD.
-       The full proofs (abc pdr after the constant sweep) at Z 2, 3 and 4 run in ``make formal-extra``, where the one
-       at Z 2 passed with the erasure fields free.
+     - full proof (abc pdr after the constant sweep) at Z 2 and 3 on the fixed sliding test code with OSD and the
+       erasure fields free, with the erased mask of the initialization, the syndrome row of stage 2 and the converged
+       output of the convergence unit cut, and bounded at depth 90 (the first window after reset) at Z 2, 3 and 4.
+       The same full proof at Z 4, and the full proofs at Z 2, 3 and 4 without the cuts, run in ``make
+       formal-extra``.
    * - ``core_order_osd``
      - the order property of ``core_order`` with OSD frames, and a release within J(b) + O(b) or the window time plus
        O(b), post-processor as in ``latency_osd``
@@ -1697,8 +1699,12 @@ s (``core_order`` task ``order``). In the CI script runs on the merged design (C
 with 3,110 s of CPU time at 8 cores and 3,109 s at 2 cores, the longest in 433 s and 262 s. With the erasure-aware
 priors, ``make formal`` has 52 tasks, which passed in 2,048 s of process time at most three at a time on the shared
 machine, the longest in 379 s (``core_order`` task ``order``). The full latency proof with OSD at Z 2 took 839 s
-with the erasure fields free and runs in ``make formal-extra`` with the other full latency proofs with OSD, its
-bounded task staying in ``make formal``.
+with the erasure fields free and moved to ``make formal-extra``. It came back into ``make formal`` at Z 2 and 3 with
+three more cut points (Formal proofs, Abstraction). With every task of ``make formal`` run by its make target, two
+and three at once on the shared machine under a load average of 9 to 42, all 54 tasks passed in 2,695 s of process time, the
+full latency proofs with OSD in 80 s at Z 2 and 309 s at Z 3, and the longest task was ``latency_osd`` task
+``prove_z3``. At Z 4 the same proof took 197 s in one run and was stopped after 553 s in another on the same model, so
+it runs in ``make formal-extra``.
 
 Coverage
 --------
