@@ -1700,11 +1700,11 @@ with 3,110 s of CPU time at 8 cores and 3,109 s at 2 cores, the longest in 433 s
 priors, ``make formal`` has 52 tasks, which passed in 2,048 s of process time at most three at a time on the shared
 machine, the longest in 379 s (``core_order`` task ``order``). The full latency proof with OSD at Z 2 took 839 s
 with the erasure fields free and moved to ``make formal-extra``. It came back into ``make formal`` at Z 2 and 3 with
-three more cut points (Formal proofs, Abstraction). With every task of ``make formal`` run by its make target, two
-and three at once on the shared machine under a load average of 9 to 42, all 54 tasks passed in 2,695 s of process time, the
-full latency proofs with OSD in 80 s at Z 2 and 309 s at Z 3, and the longest task was ``latency_osd`` task
-``prove_z3``. At Z 4 the same proof took 197 s in one run and was stopped after 553 s in another on the same model, so
-it runs in ``make formal-extra``.
+three more cut points (Formal proofs, Abstraction). With every task of ``make formal`` run by its make target, two and
+three at once on the shared machine under a load average of 9 to 42, all 54 tasks passed in 2,695 s of process time,
+the full latency proofs with OSD in 80 s at Z 2 and 309 s at Z 3, and the longest task was ``latency_osd`` task
+``prove_z3``. At Z 4 the same proof took 197 s in one run and was stopped after 553 s in another on the same model,
+so it runs in ``make formal-extra``.
 
 Coverage
 --------
