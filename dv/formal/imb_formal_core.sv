@@ -951,9 +951,7 @@ module imb_formal_core
     logic              pipe_empty;
     logic [NB_MAX-1:0] code_columns;
 
-    // The front end does not resolve an enum member through a hierarchical
-    // name, so states are compared by their encoding (core idle 0, finish 3 and
-    // token 5, scheduler idle 0).
+    // the scheduler's state type is local to it, and its idle state is the first
     assign core_idle = (u_core.u_control.state_q == CORE_IDLE);
     assign core_hold = (u_core.u_control.state_q == CORE_FINISH)
                        || ((u_core.u_control.state_q == CORE_TOKEN) && (u_core.u_control.token_q.status == STATUS_DECODED));

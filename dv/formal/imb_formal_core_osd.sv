@@ -81,7 +81,7 @@ module imb_formal_core_osd
   assign tap_valid = u_harness.u_confidence.conf_osd_tap_valid_o;
   assign post_we = u_harness.u_core.u_posterior.post_we;
 
-  // encodings of the core states: idle 0, OSD 6
+  // core states
   assign core_idle = (u_harness.u_core.u_control.state_q == CORE_IDLE);
   assign core_osd = (u_harness.u_core.u_control.state_q == CORE_OSD);
 
