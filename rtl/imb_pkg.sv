@@ -304,6 +304,37 @@ package imb_pkg;
     logic [COL_W-1:0] col;
   } table_req_t;
 
+  // registered flop-field write
+  typedef struct packed {
+    logic valid;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+    logic [APB_DATA_W/8-1:0] strb;
+  } cfg_write_t;
+
+  // shadow bank after a field write
+  typedef struct packed {
+    logic valid;
+    bank_cfg_t cfg;
+  } bank_write_t;
+
+  // table row access over apb
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [TABLE_ADDR_W-1:0] addr;
+    logic [LLR_ROW_W-1:0] wdata;
+    logic [LLR_ROW_W-1:0] wmask;
+  } llr_access_t;
+
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [TABLE_ADDR_W-1:0] addr;
+    logic [SUPPORT_ROW_W-1:0] wdata;
+    logic [SUPPORT_ROW_W-1:0] wmask;
+  } support_access_t;
+
   // window hand-off from ingest to the core
   typedef struct packed {
     logic [TAG_W-1:0] tag;
