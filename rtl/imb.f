@@ -27,6 +27,9 @@ rtl/imb_ingest.sv
 rtl/imb_regfile.sv
 rtl/imb_commit_check.sv
 rtl/imb_store_table.sv
+rtl/imb_store_fields.sv
+rtl/imb_store_access.sv
+rtl/imb_store_banks.sv
 rtl/imb_code_store.sv
 rtl/imb_confidence.sv
 rtl/imb_decision.sv
