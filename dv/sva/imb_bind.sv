@@ -47,7 +47,18 @@ bind imb_ingest imb_ingest_sva u_ingest_sva (.*);
 bind imb_ingest_slice imb_ingest_slice_sva #(
   .WIDTH(WIDTH)
 ) u_slice_sva (.*);
-bind imb_code_store imb_code_store_sva u_code_store_sva (.*);
+bind imb_code_store imb_code_store_sva u_code_store_sva (
+  .*,
+  .job_count_q      (u_banks.job_count_q),
+  .commit_start     (u_banks.commit_start),
+  .check_done       (u_banks.check_done),
+  .check_error      (u_banks.check_error),
+  .shadow_cfg       (banks_fields_shadow_cfg),
+  .flop_copy        (banks_table_copy_start),
+  .flop_write_q     (access_fields_write.valid),
+  .llr_copy_busy    (llr_banks_copy_busy),
+  .support_copy_busy(support_banks_copy_busy)
+);
 bind imb_core imb_core_sva u_core_sva (
   .*,
   .post_init_valid     (init_post_write.valid),
