@@ -38,7 +38,8 @@ Units
      - ``imb_regfile``
      - APB4 slave, control, status, interrupts, statistics window, forwarding of configuration accesses
    * - code store
-     - ``imb_code_store``, ``imb_commit_check``
+     - ``imb_code_store``, ``imb_store_access``, ``imb_store_fields``, ``imb_store_banks``, ``imb_store_table``,
+       ``imb_commit_check``
      - two configuration banks, commit check, bank drain tracking, re-sync copy, LLR and support tables
    * - syndrome ingest
      - ``imb_ingest``, ``imb_ingest_slice``
@@ -77,6 +78,28 @@ Units
 Wrappers hold every RAM (``imb_ram_1p``) and FIFO (``imb_fifo``). The RAM wrapper is a behavioural model in
 simulation and maps arrays over 4,096 bits onto the PDK's 64x64 single-port SRAM macros in synthesis. The block has no
 clock gates and no synchronizers.
+
+The code store is made of six modules. ``imb_code_store`` connects the others and holds the LLR and support table
+RAMs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``imb_store_access``
+     - configuration access from the register file, table address decode, refusal of writes while a commit is busy,
+       the registered flop-field write, table access words and the response
+   * - ``imb_store_fields``
+     - register images and address decode of the flop fields, the read image of the shadow bank and the merge of a
+       registered write into it
+   * - ``imb_store_banks``
+     - both configuration banks, the job time and the jobs in flight of each bank, the commit sequence (check, drain,
+       copy) and the status
+   * - ``imb_store_table``
+     - one table RAM port shared by datapath reads, the re-sync copy and configuration accesses
+   * - ``imb_commit_check``
+     - the commit rules, checked one block-row per cycle on the shadow bank
 
 The code store answers an access to a flop field in the cycle of its request, from a decode of the address alone. A
 write is registered with its address, data and strobes and reaches the shadow bank one cycle later. The next APB
