@@ -1397,7 +1397,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - Result
    * - M51
      - core
-     - imb_core_attempt.sv:65
+     - imb_core_attempt.sv:70
      - control
      - an attempt counts as solved by OSD only if every window is
      - killed, ``replay_osd_sliding``
@@ -1409,37 +1409,37 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_sliding``
    * - M53
      - regfile
-     - imb_regfile.sv:202
+     - imb_regfile.sv:217
      - data
      - OSD_CONF_HIST is not read-only
      - killed, ``replay_osd_regs``
    * - M54
      - code_store
-     - imb_code_store.sv:424
+     - imb_store_fields.sv:315
      - control
      - CFG_SLIDING and CFG_COMMIT_MASK are no longer mapped
      - killed, ``replay_sliding_zero``
    * - M55
      - code_store
-     - imb_commit_check.sv:238
+     - imb_commit_check.sv:276
      - data
      - rule 9 refuses K equal to K_MAX
      - killed, ``replay_osd_regs``
    * - M56
      - decision
-     - imb_decision.sv:85
+     - imb_decision.sv:99
      - data
      - OSD accept or the confidence threshold, instead of both
      - killed, ``replay_osd_accept``
    * - M57
      - stats
-     - imb_stats.sv:86
+     - imb_stats.sv:100
      - control
      - STAT_OSD_ACCEPTS counts every decision
      - killed, ``replay_osd_hist``
    * - M58
      - stats
-     - imb_stats.sv:92
+     - imb_stats.sv:112
      - data
      - costs of 256 and more leave the last cost bin
      - killed, ``replay_osd_hist``
@@ -1493,7 +1493,7 @@ runs the OSD replays and tests first, and the core rows run ``replay_osd_sliding
      - killed, ``replay_osd_fail``
    * - M67
      - stats
-     - imb_stats.sv:152
+     - imb_stats.sv:189
      - data
      - the OSD cost histogram counts down
      - killed, ``replay_osd_hist``
@@ -1710,7 +1710,7 @@ columns (seven runs, 29 s).
 
 The fifth draw gave no control line, because the changed lines of the three files that the operators can change are
 all data lines. M87 narrows the earlier windows' sum of erased columns to 15 bits in imb_core_attempt.sv:73, and
-M88 inverts the address decode of CFG_ERASURE in imb_code_store.sv:188. ``replay_erasure_more_saturate``, the only
+M88 inverts the address decode of CFG_ERASURE in imb_store_fields.sv:158. ``replay_erasure_more_saturate``, the only
 test whose count passes 32,767, kills M87 and leads its row. ``erasure_off`` kills M88. No line of
 imb_core_control.sv was drawn, so the erased field of the core token has no row of its own (it is checked by the
 core checker's token assertion). The table now has 88 rows: 78 killed, 8 equivalent and 2 waived, the last two
