@@ -74,6 +74,14 @@ register-to-register path of the full build that stays 0.04 ns short of the 1.5 
 
 ## Since release 1.0
 
+Since the erasure-aware priors landed, the code store is split into modules for its register access, its flop fields,
+its banks and commit sequence, and its tables, and the post-processor's column list from builder to elimination is a
+packed struct. Both changes were proved equal to the design before them at full size and leave every port and
+register as it was. `make coverage` fails on a missed cover property, a planted fault counts as killed only when its
+test started and then failed, and the full latency proofs with the post-processor run in `make formal` again at Z 2
+and 3. The `make synth` and `make pnr` figures below were measured on the design before these two changes and were not
+measured again.
+
 The erasure-aware priors are added as specified in the interface specification (Erasure-aware priors), with their
 model, tests, proofs and planted faults. With FB = 0 (the reset value) the block behaves as before, except that the ID
 register reads 0x494D4204, COMMIT_ERROR has rule 10, the decision beat's bit 58 is the erased bit (0 with FB = 0), the
@@ -161,16 +169,14 @@ unit constraints of syn/imb_unit.sdc, and any other unit can be named the same w
 gives its cells and area and the same four kinds of path. A kind that the unit does not have is written with the
 timing tool's own line that no path is found, and a register-to-register path that the synthesis estimate leaves out
 is given at an ideal clock only. A missing section still fails the target.
-The longer proofs that stay outside CI run with `make formal-extra`: the full
-convergence proofs (at Z 2, 3 and 4, and with the post-processor at Z 2, 3 and 4), the full latency proofs with the
-post-processor at Z 2, 3 and 4, the order proof with the post-processor for any valid bank, and its progress proof
-together with the order rules (known issues `formal-converged-z`, `formal-osd` and `formal-time`). Bounded forms of
-the convergence and the order proofs stay in `make formal`. With the erasure fields in the harnesses, `make
-formal-extra` was run on the final RTL for every file but one task: the full convergence proofs at Z 2, 3 and 4, the
-full convergence proofs with OSD at Z 2 and 3, the latency proofs with OSD at Z 2, 3 and 4 (latency_osd_sweep), the
-order and progress proofs with OSD for any bank and the full ingest proof with flag beats passed. The convergence
-proof with OSD at Z 4 and the file latency_osd_full were stopped undecided at the time limit set for the run (50 and
-25 minutes), so they are not passes (known issue `formal-erasure`).
+The longer proofs that stay outside CI run with `make formal-extra`: the full convergence proofs (at Z 2, 3 and 4,
+and with the post-processor at Z 2, 3 and 4), the full latency proofs with the post-processor at Z 2, 3 and 4 without
+the data cuts and at Z 4 with them (Z 2 and 3 with the cuts run in `make formal`), the order proof with the
+post-processor for any valid bank, its progress proof together with the order rules, and the full ingest proof with
+flag beats. Every one of their 16 tasks was run to a pass on the current proof inputs, the longest in 4,718 s of
+process time (the convergence proof with the post-processor at Z 4), and Formal proofs (Proofs outside CI) lists each
+task's time (known issues `formal-extra`, `formal-converged-z` and `formal-osd`). Bounded forms of the convergence and
+the order proofs stay in `make formal`.
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
 instead of 32), not of the full build. The full build, at about 1.42 million cells, is only synthesized and timed
