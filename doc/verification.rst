@@ -1202,6 +1202,77 @@ time.
 The runs are shorter than those of the design before the feature although the suite grew, because the proofs took
 less CPU time (the full latency proof with OSD at Z 2 moved to ``make formal-extra``) and the machine was less loaded.
 
+With the full latency proofs with OSD back in ``make formal``, the split code store and the sixth planted-fault draw,
+the script was run on clean clones of the final design with an empty home folder, first on 8 cores and then bound to
+cores 0 and 1 (``taskset -c 0,1``). During the 8-core run one proof of ``make formal-extra`` (the convergence proof
+with OSD at Z 2) ran bound to one of the eight cores, and during the 2-core run that proof and one more run of the
+``order`` task of ``core_order`` ran on other cores. Both runs passed every target: 134 of 134 test runs, 85 planted
+faults killed, 9 equivalent and 2 waived, all 54 proof tasks, and 142 of 142 coverage runs with 100% of lines (1,811)
+and branches (1,049) merged and all 106 cover properties hit. The 8-core run took 1,406 s (23 minutes) and the 2-core
+run 4,797 s (80 minutes). The longest proof task was ``core_order`` task ``order`` in both, at 526 s and 414 s of process time, so
+in the 8-core run it was over the limit of 8 minutes for a task (known issue ``formal-time``). The two full latency
+proofs with OSD took 310 s (Z 2) and 187 s (Z 3) in the 8-core run and 160 s and 364 s in the 2-core run.
+
+.. list-table:: Wall and CPU time of the CI targets with the latency proofs with OSD in ``make formal`` (``.ci/run``, build/times.txt)
+   :header-rows: 1
+
+   * - Target
+     - 8 cores, wall
+     - 8 cores, CPU
+     - 2 cores, wall
+     - 2 cores, CPU
+   * - ``make header``
+     - 0 s
+     - 0 s
+     - 0 s
+     - 0 s
+   * - ``make lint``
+     - 94 s
+     - 61 s
+     - 144 s
+     - 64 s
+   * - ``make elab``
+     - 1 s
+     - 1 s
+     - 2 s
+     - 1 s
+   * - vectors and random vectors
+     - 132 s
+     - 148 s
+     - 232 s
+     - 147 s
+   * - ``make test TEST_SIM=sim``
+     - 295 s
+     - 812 s
+     - 832 s
+     - 338 s
+   * - ``make mutants``
+     - 517 s
+     - 987 s
+     - 1,785 s
+     - 843 s
+   * - ``make formal``
+     - 1,034 s
+     - 3,720 s
+     - 4,336 s
+     - 3,656 s
+   * - ``make coverage``
+     - 1,274 s
+     - 4,541 s
+     - 4,565 s
+     - 4,526 s
+   * - total
+     - 1,406 s
+     -
+     - 4,797 s
+     -
+
+The proofs took more CPU time than in the runs before (3,720 s against 2,474 s at 8 cores), because the two full
+latency proofs with OSD came back and the order task of ``core_order`` took longer. Its model has the same numbers of
+inputs, flops and gates as before, and the harness changes are inactive in that task, but the gate numbering of the
+model changed, and the run time of pdr on it spreads with that and with the load (296 s to 526 s in this session's
+runs).
+
 Coverage run time
 ~~~~~~~~~~~~~~~~~
 
