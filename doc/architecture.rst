@@ -545,6 +545,78 @@ register-field cycle. The commit check evaluates rule 10 without lengthening the
 the first walk cycle, and the enabled sources of block-columns below NB are compared with it side by side in the last
 walk cycle.
 
+Detector-error-model columns
+----------------------------
+
+The DEM columns are the lanes of one more posterior word, the DEM word, and connect to checks through the two
+permutation slots of each block-row. This section gives the arithmetic and the datapath that the interface
+specification (Detector-error-model columns) asks for. The model implements it bit for bit. The RTL of this release
+does not implement it yet.
+
+Arithmetic
+~~~~~~~~~~
+
+The DEM word holds Z_MAX posteriors in the format of the other posteriors. At initialization lane j < NX takes its
+prior from the 25th word of the LLR table (word NB_MAX of each bank), after the erasure merge, and lanes j >= NX take
+0. In a layer, slot position SLOTS - 2 + k (k = 0, 1) of block-row r is permutation slot k when NX > 0 and its
+enable is set, and an empty position when NX = 0 and its enable is set. Its input at check lane i is the DEM posterior of lane pi_k(i) as read by the layer, and the edge is
+active when mask bit i is set and i < Z. The check-node arithmetic treats the edge like any other: Q, the minimum
+search over the 12 inputs, the sign product and the new message are unchanged, with a per-lane, per-input activity
+in place of the per-slot one. The compressed check state, with its 12 signs and the index of min1 among the 12 slot
+positions, is unchanged.
+
+The deltas of permutation slot k pass the inverse network, inactive edges sending 0, so that DEM lane j receives
+delta_k(j) from the check lane connected to it, or 0. The write-back of the DEM word computes
+
+    P_j = clamp(P_j + delta_0(j) + delta_1(j), -127, 127)
+
+on the value held at the time of the write, with one saturation for the sum of the three terms. Both permutation
+slots of a block-row read the same DEM word, so a DEM column with an edge in each slot of one block-row sees neither
+slot's update within the layer. This is a flooding update inside the layer, and the model does the same.
+
+Schedule and convergence
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block-column mask of a layer gains one bit for the DEM word, set when the layer has an enabled permutation slot
+and NX > 0. The least-overlap rule of the scheduler counts it like any other bit. With NX = 0 the bit is 0 and the
+order is unchanged. The hazard rule is the one of circulant columns: the write-back adds a delta to the value held
+at the time of the write, so a stale read of the DEM word loses no update.
+
+The convergence unit evaluates every active check with the hard decisions of its active inputs, permutation slots
+included with their per-lane activity, and the write-back's flip detection covers the lanes j < NX of the DEM word.
+The check-only sweep after the cap and its residual use the same per-lane activity. The iteration-zero test counts
+the priors of the lanes j < NX of the DEM word and their erased flags.
+
+Confidence, post-processor and carry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The confidence pass reads the DEM word and the 25th word of the support table in one more cycle after the NB
+circulant block-columns, with the lanes j < NX active, masked in a middle window by the DEM commit mask. The
+post-processor's two selection walks take the same extra word, and a DEM candidate's rows come from the column view
+of the bank: for each DEM column the list of its at most 6 checks (block-row, check lane), which the commit check
+derives and the code store holds in flops for both banks. The builder reads a DEM candidate's rows from the list
+instead of deriving them from the slot table, several candidates a cycle as before, so O(b) keeps its form. The carry
+sweep ANDs the DEM hard decisions with the DEM commit mask, passes the result through the forward network of each
+permutation slot of a retained row, masks it with the slot's lane mask and XORs it into the row, as it does for the
+committed circulant slots. The carry patch of the post-processor takes DEM candidates' rows from the column view.
+
+Datapath
+~~~~~~~~
+
+A permutation slot needs no crossbar port: the DEM word enters a forward network beside the barrel shifter of its
+slot position, and the slot's kind selects which output feeds the check processors. The mask joins the slot's valid
+bit as a per-lane activity. The deltas of the two permutation slot positions leave the check array through an
+inverse network beside their inverse shifters. The network has 11 multiplexer levels at full size, against 5 for the
+crossbar and 6 for the shifter together, so the stage-1 and stage-4 paths are the new long paths. D stays 4, and the
+unit is synthesized at full size as soon as it exists.
+
+The commit check derives the DEM edges one permutation slot a cycle. It passes the lane indices and the mask bits
+of the slot through one inverse network, which gives for each DEM lane j the check lane connected to it and whether
+it is connected. From these it checks rules 11 to 13 and appends each connection to the column view of its DEM
+column, counting the edges. The settings and masks of both banks (2 x 8 x 2 x 416 bits at full size) and the column
+views (2 x 64 x 6 x 10 bits) are flops, and the DEM words use the 25th words of the table RAMs, so no memory is
+added.
+
 Memories
 --------
 
@@ -583,6 +655,21 @@ Memories
      - 2 x 24 x 64 bits
      - flops
      - one flag beat or one copied word written per cycle, one word read per cycle at initialization
+   * - DEM posterior word
+     - 64 x 8 bits
+     - flops
+     - read by both permutation slots of a layer, one 3-input write-back per cycle
+   * - permutation slot settings and masks
+     - 2 banks x 8 block-rows x 2 slots x (352 + 64 + 1) bits
+     - flops
+     - read directly by the decoder's networks
+   * - column views
+     - 2 banks x 64 DEM columns x 6 edges x 10 bits
+     - flops
+     - written by the commit check, read by the post-processor's builder
+
+The DEM words of the LLR and support tables are rows NB_MAX of each bank's half of the table RAMs, which have 32
+rows a bank, so the tables keep their size.
 
 Area budget
 -----------

@@ -7,7 +7,9 @@ more in the same way. The sliding-window mode was reviewed twice: its plan (rows
 interface specification before the RTL was written (rows S1 to S5). The ordered-statistics post-processor was reviewed twice in
 the same way: its plan (rows P1 to P5), and then its plan and interface specification before the RTL was written
 (rows Q1 onwards). The erasure-aware priors were reviewed on their plan (rows E1 to E4) and then on their plan and
-interface specification before the RTL was written (rows F1 onwards). Each finding below gives the
+interface specification before the RTL was written (rows F1 onwards). The detector-error-model columns were reviewed
+on their plan (rows D1 to D4) and then on their plan and interface specification before the RTL was written (rows G1
+onwards). Each finding below gives the
 failing case, its severity, the fix and the test or run that covers it. Test names are those of the top-level
 testbench (``make test``) unless stated otherwise.
 
@@ -484,3 +486,75 @@ testbench (``make test``) unless stated otherwise.
      - low
      - Both places name the beats of round 0 as the exception and point to the framing with flag beats.
      - specification, ``erasure_reset_flush``
+   * - D1
+     - Z 4, NX 2, block-row 0 permutation slot 0 with the identity setting and mask 0010 (check (0,1) to DEM column
+       1), block-row 1 with mask 0001, DEM column 1 in error. A carry or convergence parity that uses the slot's valid
+       bit alone XORs DEM column 1 into check (1,1), which it does not touch, so the next window sees a false defect or
+       the job never converges.
+     - high
+     - The lane mask is a per-lane activity that gates the check processors, the convergence parity, the check-only
+       sweep, its residual and the carry alike.
+     - ``dem_masked_lane`` (window and sliding mode)
+   * - D2
+     - Reduced build, Z 3, NX 4, DEM column 3 connected to check (0,2) and in the support of logical 0. A confidence
+       pass that treats the DEM word like a block-column drops lane 3 and reports another correction than the model.
+     - medium
+     - The active DEM lanes are j < NX in every stage, independent of Z.
+     - ``dem_lanes_above_z`` (a DEM column at a lane at or above Z in a support, erased and an OSD candidate)
+   * - D3
+     - 64 DEM columns of about 4 edges on the 72 checks of bb144 need 3.6 DEM edges a check against the limit of two,
+       so the test variants could not be loaded.
+     - medium
+     - The variants are drawn by rejection under the two-edge limit and within the free slot positions of each row,
+       with the count per code fixed before the first run.
+     - ``make compare`` (DEM run), the router test of ``make header`` on both variants
+   * - D4
+     - A bank keeps block-row 2 permutation slot 0 enabled and software sets MB 2. A commit refused for a row outside
+       the code, or a column view that keeps the edge at (2,1), makes a DEM column a pivot in the block and not in the
+       model.
+     - medium
+     - The DEM rules and the column view cover block-rows below MB only.
+     - ``dem_stale_rows`` (that bank committed, then an OSD replay with the DEM column as a dependent candidate)
+   * - G1
+     - After reset software writes the DEM words of the LLR and support tables with NX 0 and commits, then writes only
+       NX 8 into the shadow and commits. A copy that skips the DEM words at NX 0 leaves the new active bank with
+       unwritten DEM priors and supports.
+     - high
+     - Once a DEM word has been written over APB since reset, every copy includes the DEM words of both tables. Until
+       then the copy keeps its length, so software that never uses the feature sees no timing change.
+     - ``dem_table_copy``
+   * - G2
+     - A bank with CFG_SLOT_0_10 valid (block-column 20) enables permutation slot 0 of row 0 with NB 16 and commits,
+       then writes NX 0 and commits. If an enabled position turned back into a circulant slot at NX 0, the commit
+       would fail rule 2, or with NB 24 the code would silently gain a stale circulant.
+     - medium
+     - An enabled position is never a circulant slot. With NX 0 it is empty, and rules 2 to 5 and 8 ignore it.
+     - ``dem_off`` (NX 0 written alone with the enables and a stale circulant left set)
+   * - G3
+     - The first walk of the post-processor's selection runs inside the confidence pass, so only the second walk
+       grows with the DEM word. A bound of 18 + NB + K + 2 ceil(K / 8) places a cycle that the schedule does not have,
+       and an expiry one cycle before it is a normal result in the block and a timeout in a model built from the
+       specification.
+     - medium
+     - With NX > 0 every formula takes NB + 1 in place of NB, so O(b) = 17 + NB + K + 2 ceil(K / 8) and J_OSD(b) =
+       423 at full size.
+     - ``dem_latency`` (J(b) and O(b) measured against the formulas), ``dem_osd_expiry``
+   * - G4
+     - Sliding mode with NX > 0, BPR 1, W 8, C 4, cap 20: T(b) = 258 exceeds 256 cycles, so every window overruns by
+       2 cycles although the table of largest caps allows cap 20.
+     - medium
+     - The specification gives the largest caps with NX > 0 (3, 11, 19 and 27 for C = 2 to 5).
+     - ``dem_sliding_cap`` (cap 19 without overrun, cap 20 with)
+   * - G5
+     - The table space had no stated extents: the gaps between the tables and the lanes at and above Z_MAX of a table
+       word could be unmapped in the block and read 0 in a model.
+     - medium
+     - The mapped words of both tables, DEM words included, are stated per build, and every other address from 0x1000
+       to 0x3FFF is unmapped.
+     - ``dem_registers``
+   * - G6
+     - The memory table of the architecture manual left out the DEM posterior word, the settings and masks and the
+       column views.
+     - low
+     - The rows are added.
+     - specification

@@ -16,7 +16,9 @@ register map and the stream layouts are the same in all three. In the layout and
 the commit rounds, the commit mask, the flag beats per round and the flag word indices are held at the widths their
 limits need, so a larger value written there is truncated. The flag beats per round and the flag word index are 5 bits
 wide in the full and layout builds and 3 bits wide in the reduced build, where FB = 8 therefore reads back as 0 and
-turns the feature off.
+turns the feature off. NX is 7, 5 and 3 bits wide in the full, layout and reduced builds, so NX values up to 127, 31 and 7 can be
+written and are refused by commit rule 11 above Z_MAX. The flag word index of ``CFG_DEM_SOURCE`` has the width of the
+other flag word indices.
 
 .. list-table::
    :header-rows: 1
@@ -76,6 +78,21 @@ turns the feature off.
      - 24
      - 6
      - flag words of a window (``NB_MAX``)
+   * - ``NET_LANES`` (N)
+     - 64
+     - 16
+     - 4
+     - lanes of the permutation network, the smallest power of two at or above ``Z_MAX``
+   * - ``NET_STAGES`` (S)
+     - 11
+     - 7
+     - 3
+     - stages of the permutation network, 2 log2(N) - 1
+   * - ``NET_BITS``
+     - 352
+     - 56
+     - 6
+     - bits of a permutation slot's setting, S x N / 2
 
 The file lists are ``rtl/imb.f`` (full), ``rtl/imb_layout.f`` (layout, ``IMB_LAYOUT``) and ``rtl/imb_small.f``
 (reduced, ``IMB_SMALL``).
@@ -810,6 +827,159 @@ that the limit can be chosen from it. A decision rejected by the limit enters ne
 the OSD histograms, so each of those still shows the acceptance that its own threshold gives. The counters and the
 histogram follow the snapshot, clear and timing rules of the other statistics.
 
+Detector-error-model columns
+----------------------------
+
+A circuit-level detector error model has error mechanisms whose detector sets do not follow the quasi-cyclic
+structure of the code, such as correlated faults on chosen qubit pairs, hook errors and the mechanisms of a window's
+boundary rounds, each with a rate of its own. Such a mechanism cannot be a circulant. The block can add up to Z_MAX
+of them (64 at full size), the DEM columns, to the loaded code. They are decoded in the same layered schedule as the
+circulant columns and take part in convergence, the confidence pass, the post-processor, the sliding-window mode and
+the erasure-aware priors. The feature is a property of the configuration bank: ``CFG_DEM.nx`` (NX) of the bank that
+a job or attempt is bound to decides whether it has DEM columns. With NX = 0 (the reset value) the block has no DEM
+column and ignores every DEM field of the bank except the permutation slot enables, which keep their slot positions
+empty. With every enable clear as well (their reset value) it behaves as described in the rest of this
+specification, cycle for cycle.
+
+The feature is specified here ahead of its RTL. The design of this release does not yet implement it: its registers
+still answer as unmapped addresses, COMMIT_ERROR has no bits 13:11, and ID reads 0x494D4204. A design that
+implements it reads 0x494D4205 in ID (known issue ``dem-rtl``).
+
+DEM columns and permutation slots
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The DEM columns are the lanes of one more block-column, the DEM block-column, which follows the NB circulant
+block-columns. DEM column j is its lane j and is active when j < NX. The active lanes of the DEM block-column are set
+by NX alone, not by Z, in every part of the decoder, so a code of lifting size 12 can still carry up to Z_MAX DEM
+columns. The rule that lanes at and above Z take no part applies to checks and to circulant block-columns. The column
+index of DEM column j is NB x Z + j, after every circulant column.
+
+DEM columns are connected to checks through permutation slots. Slot positions SLOTS - 2 and SLOTS - 1 of every
+block-row (10 and 11 at full size, 2 and 3 in the reduced build) are permutation slot positions 0 and 1 of that
+block-row. A position whose ``CFG_PERM_r_k.enable`` is set is never a circulant slot, whatever NX holds, and its
+``CFG_SLOT_r_s`` register is ignored. With NX > 0 it holds permutation slot k of block-row r, and with NX = 0 it is
+empty. A position whose enable is clear is a circulant slot, as before. An enabled position therefore never brings
+back a stale circulant when NX is set to 0. A
+permutation slot has a setting of the permutation network below and a lane mask of Z_MAX bits. It connects check lane
+i of its block-row to DEM column pi(i) exactly when i < Z and mask bit i is set, where pi is the permutation that its
+setting gives. Such a connection is an edge of the code like the edge of a circulant, and a row that uses permutation slots
+has that many fewer circulant slots.
+
+Because pi is a permutation, one permutation slot connects a DEM column to at most one check of its block-row. A DEM
+column can have two edges in one block-row, to two different checks through the two permutation slots, and a check
+has at most two DEM edges, one per permutation slot. A DEM column has at most COL_WEIGHT_MAX = 6 edges in all. A
+column of weight 0 is allowed and keeps its prior.
+
+Permutation network
+~~~~~~~~~~~~~~~~~~~
+
+The network is a Benes network over N = 2^n lanes, where N is the smallest power of two at or above Z_MAX (64, 16
+and 4 in the full, layout and reduced builds). It has S = 2n - 1 stages of N/2 two-by-two switches, so a setting has
+S x N/2 bits (352, 56 and 6).
+
+- Stage s (0 <= s < S) pairs the lanes that differ only in bit d(s) = min(s, 2n - 2 - s). The stages therefore pair
+  bits 0, 1, ..., n - 1, ..., 1, 0, and the outer stages pair adjacent lanes.
+- Switch k of stage s (0 <= k < N/2) joins lane a = ((k >> d) << (d + 1)) | (k mod 2^d) and lane a + 2^d, where
+  d = d(s). Its setting bit is bit s x N/2 + k of the setting. A set bit exchanges the values of the two lanes, and a
+  clear bit passes them straight.
+- The forward network passes stages 0, 1, ..., S - 1 in that order. Its input lane j carries DEM column j, and its
+  output lane i goes to check lane i. Input lanes at and above Z_MAX, which exist only when Z_MAX is not a power of
+  two, carry 0, and output lanes at and above Z_MAX are dropped. pi(i) is the input lane whose value reaches output
+  lane i.
+- The inverse network passes the same switches with the same setting in the order S - 1, ..., 1, 0. The value that
+  enters it at lane i leaves at lane pi(i), so it carries a value of check lane i back to DEM column pi(i).
+
+Every setting gives a permutation, so every setting is legal. The forward network delivers some DEM lane to every
+check lane. A check lane whose mask bit is clear, or that is at or above Z, is an unconnected input: it takes no part
+in the check, the convergence parity, the check-only sweep, the residual or the carry, whatever the network delivers
+there, and the inverse network receives 0 from it. Commit rule 11 makes sure that a connected check lane never
+receives an inactive DEM column (j >= NX). An inactive DEM column therefore never takes part in decoding, and its
+posterior is not observable.
+
+Software computes a setting and a mask from the list of (check lane, DEM column) pairs of a permutation slot. The
+routing routine ``imb_dem_route`` of sw/imb_dem_route.h does so for any list in which the check lanes are distinct
+and the DEM columns are distinct, and ``imb_dem_split_row`` splits the DEM edges of one block-row into the two
+permutation slots.
+
+Decoding
+~~~~~~~~
+
+A job or window with NX > 0 is decoded as the architecture manual describes for DEM columns. The rules that a user
+can observe are these.
+
+- Priors. DEM column j takes its prior from the DEM word of the LLR table (``0x1800 + lane``), or the erasure prior
+  when it is erased.
+- Iteration zero. A window is decided at iteration zero only when its zero-syndrome flag is set, every prior in use is
+  non-negative, the priors of the active DEM columns included, and it has no erased column, DEM columns included.
+- Convergence. A converged window's hard decision, DEM columns included, reproduces its syndrome over every edge of
+  the code, DEM edges included.
+- Confidence pass. The pass takes the DEM block-column after the NB circulant block-columns, with the DEM word of the
+  support table (``0x3000 + 8 l + 4 h``). Its lanes j < NX count for every logical whose support holds them, lanes
+  at and above Z included. For a middle window only the DEM columns set in ``CFG_DEM_COMMIT_MASK`` count, as only the
+  circulant block-columns set in ``CFG_COMMIT_MASK`` do.
+- Post-processor. Active columns include the active DEM columns, with their column indices, so K' = min(K, NB x Z +
+  NX) and the key order breaks ties between a DEM column and a circulant column in favour of the circulant column.
+  Entry (check, j) of H_S for a DEM candidate S[j] = NB x Z + m is 1 when check (b, l), b < MB, is connected to DEM
+  column m through an enabled permutation slot of block-row b. The residual counts every edge of the code, DEM edges
+  included. In the correction, a DEM candidate counts for logical l when its lane is set in the DEM support word of l,
+  and for a middle window only when its bit of ``CFG_DEM_COMMIT_MASK`` is set.
+- Carry. The carried bit of retained block-row r, lane i, is further XORed with the hard decision of DEM column
+  pi_k(i) for every enabled permutation slot k of block-row r that connects lane i to a DEM column whose bit of
+  ``CFG_DEM_COMMIT_MASK`` is set. The carry patch of a solved middle window adds, the same way, every DEM candidate of
+  x* whose commit mask bit is set.
+
+Slot positions of block-rows at or above MB take no part, so stale permutation slots in them change nothing. With
+NX = 0 no slot position is a permutation slot, and an enabled position is empty.
+
+Sliding-window mode and erasures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CFG_DEM_COMMIT_MASK`` has one bit per DEM column. A middle window commits the DEM columns whose bits are set, in
+the same way as it commits the block-columns set in ``CFG_COMMIT_MASK``: its confidence, its logical parities, its
+OSD correction and its erased-column count take them, and the carry removes their syndrome from the retained rows.
+With the sliding enable set, commit rule 13 asks that every DEM column with an edge in a block-row below C x BPR is
+committed. Bits at and above NX are ignored.
+
+``CFG_DEM_SOURCE`` is the erasure source of the DEM block-column: an enable and a flag word index, as for a circulant
+block-column. With FB > 0 and NX > 0, DEM column j < NX is erased when the source is enabled and bit j of the source
+flag word is set. Flag word bits at and above Z are ignored for circulant block-columns only. The DEM block-column
+reads every bit below NX, so a DEM column at a lane at or above Z can be erased. Erased DEM columns take the erasure
+prior and are counted like erased circulant columns: in a middle window those whose commit mask bit is set, in a final
+window or a job all of them. Commit rule 10 also asks, with NX > 0 and the DEM source enabled, that it names a flag
+word below ROUNDS x FB.
+
+Timing
+~~~~~~
+
+With NX > 0 the DEM word is one more block-column for every pass that walks the block-columns: the initialization,
+the confidence pass, which also holds the first walk of the post-processor's selection, and the selection's second
+walk. Every formula of this specification then takes NB + 1 in place of NB:
+
+    J(b) = 18 + 2 NB + (cap + 1) max(MB, D) + 3 D,   O(b) = 17 + NB + K + 2 ceil(K / 8),   T(b) = J(b) + MB + D.
+
+At full size with a cap of 32, J(b) = 342 and T(b) = 354. With K = 32, O(b) = 81, J_OSD(b) = 423, within the reset
+DEADLINE of 432, and the sliding window time T_OSD(b) = 435 fits C = 7 rounds of 64 cycles. K up to 39 fits the
+reset DEADLINE at a cap of 32 in window mode and in sliding mode with C = 7, so K_MAX is allowed in both. In sliding
+mode at full size T(b) = 98 + 8 cap, so the largest iteration cap at one round every 64 cycles is 3, 11, 19 and 27
+for C = 2 to 5, one less than without DEM columns, and 32 for C of 6 or more. With NX = 0 every formula and cycle
+count of this specification is unchanged.
+
+The commit check takes MB_MAX + 3 cycles with NX = 0, as before, and 2 MB_MAX + 4 cycles (20 at full size) when the
+shadow bank's NX is greater than 0, because it derives the DEM edges one permutation slot a cycle. Once a DEM word
+of the LLR or support table has been written over APB since reset, every later copy also copies the DEM words of
+both tables, whatever NX holds, and needs 2 NB_MAX + 4 cycles (52 at full size) on idle tables. A good commit with
+NX > 0, no job in flight and idle tables is then busy for 2 MB_MAX + 2 NB_MAX + 8 cycles (72 at full size). Until
+such a write, the copy leaves the DEM words out and keeps its length, so the timing of software that never uses the
+feature is unchanged, and the shadow's DEM words, never written, hold no content that a job could read.
+
+Events
+~~~~~~
+
+Timeouts, flushes, resets, output backpressure and code switches act on a job or attempt with DEM columns exactly as
+on any other. A commit that changes NX, an enable, a setting or a mask never reaches a job in flight, which keeps the
+bank it is bound to. Writing NX = 0 and committing switches the feature off, whatever the permutation slots hold,
+because rules 11 to 13 are not checked with NX = 0.
+
 Registers
 ---------
 
@@ -821,7 +991,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
 
    * - Access
      - Wait states
-   * - write below 0x100, write to the configuration flop fields (0x100 to 0x3FF)
+   * - write below 0x100, write to the configuration flop fields (0x100 to 0x3FF, 0x800 to 0xBFF)
      - none
    * - read below 0x100 or from 0x400 to 0x47C (control, status, interrupt and statistics registers)
      - one; the read data is registered in the first cycle of the access phase
@@ -879,7 +1049,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - COMMIT_ERROR
      - RO
      - 0
-     - bits 10:0 rules failed by the latest commit check, 0 after a good commit
+     - bits 13:0 rules failed by the latest commit check, 0 after a good commit (bits 13:11 once the DEM columns are implemented)
    * - 0x020 to 0x034
      - STAT_*
      - RO
@@ -971,6 +1141,21 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - 0xFFFF_0000
      - bits 4:0 flag beats per round FB, bits 7:5 histogram bin shift s, bits 14:8 erasure prior, bits 31:16 erasure
        limit
+   * - 0x12C
+     - CFG_DEM
+     - RW
+     - 0
+     - bits 6:0 number of DEM columns NX (detector-error-model columns)
+   * - 0x130
+     - CFG_DEM_SOURCE
+     - RW
+     - 0
+     - erasure source of the DEM block-column: bit 0 enable, bits 12:8 flag word index
+   * - 0x134, 0x138
+     - CFG_DEM_COMMIT_MASK_h
+     - RW
+     - 0
+     - bit b set when DEM column 32 h + b is committed by a middle window
    * - 0x140 + 4 i
      - CFG_OUTCOME_MAP_i
      - RW
@@ -986,6 +1171,21 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RW
      - 0
      - slot s of block-row r: bits 5:0 shift, 12:8 block-column, 16 valid
+   * - 0x800 + 128 r + 64 k
+     - CFG_PERM_r_k
+     - RW
+     - 0
+     - permutation slot position k of block-row r: bit 0 enable
+   * - 0x800 + 128 r + 64 k + 4 + 4 h
+     - CFG_PERM_MASK_r_k_h
+     - RW
+     - 0
+     - lane mask, bit b is check lane 32 h + b
+   * - 0x800 + 128 r + 64 k + 12 + 4 t
+     - CFG_PERM_SETTING_r_k_t
+     - RW
+     - 0
+     - network setting, bit b is setting bit 32 t + b (t from 0 to 10)
    * - 0x1000 + 64 c + lane
      - LLR table
      - RW
@@ -996,10 +1196,26 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - RW
      - none
      - logical l over block-column c, bit b of the word is lane 32 h + b
+   * - 0x1800 + lane
+     - LLR table, DEM word
+     - RW
+     - none
+     - prior of DEM column ``lane``, one signed byte per lane, four lanes a word
+   * - 0x3000 + 8 l + 4 h
+     - support table, DEM word
+     - RW
+     - none
+     - logical l over the DEM block-column, bit b of the word is DEM column 32 h + b
 
-Addresses 0x100 to 0x3FF and from 0x1000 up address the shadow configuration bank. The OSD histograms at 0x400 to
+Addresses 0x100 to 0x3FF, 0x800 to 0xBFF and from 0x1000 up address the shadow configuration bank. The OSD histograms at 0x400 to
 0x47C are unbanked statistics registers. Every access from 0x400 to 0x47F, misaligned ones included, behaves for
-wait states and error responses exactly as an access below 0x100. Addresses 0x480 to 0xFFF are unmapped. Slots 12 to 15 of a block-row read 0 and ignore
+wait states and error responses exactly as an access below 0x100. Addresses 0x480 to 0x7FF and 0xC00 to 0xFFF are unmapped. The permutation slot registers of
+block-rows at and above MB_MAX (rows 3 to 7 in the reduced build) are unmapped, like their slot registers. Words 14
+and 15 of a permutation slot's 64 bytes, setting words past the last setting bit of the build, and the bits of a
+setting word past that bit read 0 and ignore writes, as do mask and DEM commit mask bits at and above Z_MAX. In
+the table space from 0x1000 to 0x3FFF, the LLR words of block-columns c < NB_MAX and of the DEM word (0x1800) are
+mapped at word offsets below Z_MAX / 4, and the support words of block-columns c < NB_MAX and of the DEM word
+(0x3000) at halves h below Z_MAX / 32, both rounded up. Every other address from 0x1000 to 0x3FFF is unmapped. Slots 12 to 15 of a block-row read 0 and ignore
 writes. Erasure sources of block-columns at or above NB_MAX (c of 6 and up in the reduced build) read 0 and ignore
 writes. Addresses 0x0A4 to 0x0BC and 0x1E0 to 0x1FC are unmapped. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
 
@@ -1044,7 +1260,8 @@ which software edits through the configuration addresses. After reset bank 0 is 
 5. ``STATUS.commit_busy`` clears and ``IRQ_STATUS.commit_done`` is set.
 
 The commit check takes MB_MAX + 3 cycles, so a good commit makes the new bank active MB_MAX + 4 cycles (12 at full
-size) after the CMD write completes. The copy needs 2 NB_MAX + 2 cycles (50 at full size) when the table RAMs are
+size) after the CMD write completes. These are the times with NX = 0, and Detector-error-model columns (Timing)
+gives those with NX > 0. The copy needs 2 NB_MAX + 2 cycles (50 at full size) when the table RAMs are
 otherwise idle. Every cycle in which the decoder reads a table, and every APB table read served during the copy,
 delays it by one. A good commit with no job in flight and idle tables is busy for MB_MAX + 2 NB_MAX + 5 cycles (61 at
 full size). While a commit is busy, configuration writes and a second commit are refused with
@@ -1078,8 +1295,17 @@ updated. Control, status, interrupt and statistics registers are never locked.
    * - 9
      - with ``CFG_OSD.enable`` set: 1 <= K <= K_MAX and L <= 4
    * - 10
-     - with FB > 0: ROUNDS x FB <= FW_MAX, and every enabled erasure source of a block-column below NB names a flag
-       word below ROUNDS x FB
+     - with FB > 0: ROUNDS x FB <= FW_MAX, every enabled erasure source of a block-column below NB names a flag
+       word below ROUNDS x FB, and with NX > 0 an enabled ``CFG_DEM_SOURCE`` names a flag word below ROUNDS x FB
+   * - 11
+     - with NX > 0: NX <= Z_MAX, and every enabled permutation slot of a block-row below MB has its mask bits at and
+       above Z clear and connects only DEM columns below NX
+   * - 12
+     - with NX > 0: no check of a block-row below MB is connected to one DEM column through both permutation slots,
+       and every DEM column (every lane below Z_MAX) has at most 6 edges in block-rows below MB
+   * - 13
+     - with NX > 0 and ``CFG_SLIDING.enable`` set: every DEM column below NX with an edge in a block-row below
+       min(C x BPR, MB) is set in ``CFG_DEM_COMMIT_MASK``
 
 Each rule is checked on its own, so one refused commit can set several bits. Rule 9 is not checked with the OSD
 enable clear. Rule 10 is not checked with FB = 0, whatever the sources hold, so writing FB = 0 alone
@@ -1089,6 +1315,11 @@ block-column named by a valid slot of a block-row below MB, including block-colu
 checked with the sliding enable clear, whatever C and the mask hold. It looks at the block-rows below C x BPR (below
 MB_MAX when that is larger than MB, which rule 1 then refuses), and a slot whose block-column is at or above NB fails
 rule 2 and needs no mask bit. Bits of ``CFG_COMMIT_MASK`` at or above NB are ignored.
+
+Rules 11 to 13 are not checked with NX = 0, whatever the permutation slots hold, so writing NX = 0 alone switches the
+DEM columns off. With NX > 0 they look at the enabled permutation slots of block-rows below MB only. Rules 2 to 5
+and 8 ignore every slot position whose permutation enable is set, whatever NX holds. A DEM column at or above NX that is connected fails rule
+11 and counts in rule 12, and needs no bit of ``CFG_DEM_COMMIT_MASK``. Rule 12 allows a DEM column of weight 0.
 
 Control commands
 ----------------
