@@ -36,10 +36,16 @@ lint:
 	slang --quiet -f rtl/imb_layout.f --top imb_top
 	slang --quiet -f $(SMALL_F) --top imb_top
 
-# the register header must build cleanly and agree with the OSD and erasure fields of the register map
+# the register header must build cleanly and agree with the OSD and erasure fields of the register map, and the
+# permutation slot router must connect exactly what the model's network says
 header:
 	mkdir -p $(BUILD)
 	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -o $(BUILD)/imb_regs_check sw/imb_regs_check.c
+	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -o $(BUILD)/imb_dem_route_test sw/imb_dem_route.c \
+		sw/imb_dem_route_test.c
+	$(PYTHON) -B dv/model/benes.py --write $(BUILD)/dem_route_cases.txt
+	$(BUILD)/imb_dem_route_test $(BUILD)/dem_route_cases.txt > $(BUILD)/dem_route_results.txt
+	$(PYTHON) -B dv/model/benes.py --check $(BUILD)/dem_route_cases.txt $(BUILD)/dem_route_results.txt
 
 # structural check of the full build
 elab:
