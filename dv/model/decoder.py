@@ -13,6 +13,7 @@ QMAG_MAX = 127
 CONF_FULL = 127
 FLOAT_MISSING = 1.0e6
 ERASED_MAX = (1 << 16) - 1
+DEM_LAYER_BIT = 1 << 64
 
 
 @dataclass
@@ -54,9 +55,12 @@ def layer_order(masks, depth, cycle, history, last_issue_cycle, pending):
     return None if best is None else best[1]
 
 
-def build_schedule(rows, depth, iterations):
-    """Issue cycles of iterations 1..iterations, counted from the first issue."""
+def build_schedule(rows, depth, iterations, dem_layers=None):
+    """Issue cycles of iterations 1..iterations, counted from the first issue.
+    dem_layers marks the layers whose mask holds the DEM word."""
     masks = row_masks(rows)
+    if dem_layers is not None:
+        masks = [mask | (DEM_LAYER_BIT if bit else 0) for mask, bit in zip(masks, dem_layers)]
     issues, history, last_issue_cycle = [], [], {}
     first_issue, last_issue = {}, {}
     cycle = 0
@@ -100,11 +104,15 @@ class Arithmetic:
     def full_scale(self):
         return CONF_FULL if self.fixed else np.inf
 
+    def absent(self):
+        return 2 * QMAG_MAX + 1 if self.fixed else np.inf
 
-def layer_update(arith, p_read, syndrome, state):
+
+def layer_update(arith, p_read, syndrome, state, active=None):
     """Check-node update of one layer. p_read is (slots, Z, frames) as read and
     state is None before the layer's first update in the job; returns dR and the
-    new check state (min1, min2, index, signs)."""
+    new check state (min1, min2, index, signs). active (slots, Z) gives the inputs
+    of each check lane, every input when None."""
     slots = len(p_read)
     if state is None:
         r_old = arith.zeros(p_read.shape)
@@ -117,6 +125,11 @@ def layer_update(arith, p_read, syndrome, state):
     q = arith.clamp(p_read - r_old)
     q_sign = q < 0
     q_mag = np.abs(q)
+    if active is not None:
+        # an inactive input sits above every real magnitude, so it never enters the search
+        gate = active[..., None]
+        q_mag = np.where(gate, q_mag, arith.absent())
+        q_sign = q_sign & gate
 
     # running search, so a tie keeps the lowest slot
     min1 = np.full(q_mag.shape[1:], arith.missing(), dtype=q_mag.dtype)
@@ -136,7 +149,10 @@ def layer_update(arith, p_read, syndrome, state):
     for j in range(slots):
         magnitude = np.where(index == j, n2, n1)
         r_new[j] = np.where(signs[j], -magnitude, magnitude)
-    return r_new - r_old, (n1, n2, index, signs)
+    delta = r_new - r_old
+    if active is not None:
+        delta = np.where(gate, delta, 0)
+    return delta, (n1, n2, index, signs)
 
 
 @dataclass
@@ -147,6 +163,7 @@ class Result:
     correction: np.ndarray
     posterior: np.ndarray
     erased: np.ndarray = None
+    dem_posterior: np.ndarray = None
 
 
 # erasure-aware priors
@@ -183,19 +200,83 @@ def erased_count(erased, columns=None):
     return erased.reshape(len(erased), -1).sum(axis=1).astype(np.int64)
 
 
+def dem_count(dem):
+    return 0 if dem is None else dem.nx
+
+
+def dem_inputs(frames, nx, values, dtype):
+    """Per-frame DEM word values (frames, nx) from (nx,) or (frames, nx), wider arrays sliced."""
+    if values is None:
+        return np.zeros((frames, nx), dtype=dtype)
+    values = np.asarray(values)
+    return np.broadcast_to(values[..., :nx], (frames, nx))
+
+
+class Layers:
+    """Inputs of every layer: posterior rows read per slot and lane, the activity of each
+    input, and the DEM slots' permutations for the write-back."""
+
+    def __init__(self, code_rows, nb, z, dem=None):
+        lanes = np.arange(z)
+        self.base = nb * z
+        self.nx = dem_count(dem)
+        self.circulant = [np.array([col * z + (lanes + shift) % z for col, shift in slots],
+                                   dtype=np.intp).reshape(-1, z) for slots in code_rows]
+        self.dem = dem.slot_lanes(len(code_rows), z) if self.nx else [[] for _ in code_rows]
+        self.index, self.active = [], []
+        for r, circulant in enumerate(self.circulant):
+            if not self.dem[r]:
+                self.index.append(circulant)
+                self.active.append(None)
+                continue
+            extra = [self.base + np.where(active, pi, 0) for _, pi, active in self.dem[r]]
+            self.index.append(np.concatenate([circulant, np.array(extra, dtype=np.intp)]))
+            gates = [np.ones(z, dtype=bool)] * len(circulant) + [active for _, _, active in self.dem[r]]
+            self.active.append(np.array(gates, dtype=bool))
+
+    def read(self, p, r):
+        return p[self.index[r]]
+
+    def write(self, arith, p, r, delta):
+        """Adds the deltas of layer r into p and returns the frames whose hard decision flipped."""
+        count = len(self.circulant[r])
+        flipped = np.zeros(p.shape[1], dtype=bool)
+        if count:
+            rows = self.circulant[r]
+            before = p[rows]
+            after = arith.clamp(before + delta[:count])
+            p[rows] = after
+            flipped |= ((before < 0) != (after < 0)).any(axis=(0, 1))
+        if self.dem[r]:
+            # both slots land in one sum with a single saturation
+            total = np.zeros((self.nx, p.shape[1]), dtype=p.dtype)
+            for s, (_, pi, active) in enumerate(self.dem[r]):
+                total[pi[active]] += delta[count + s][active]
+            before = p[self.base :].copy()
+            after = arith.clamp(before + total)
+            p[self.base :] = after
+            flipped |= ((before < 0) != (after < 0)).any(axis=0)
+        return flipped
+
+
 def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_DEPTH, fixed=True, erased=None,
-           erasure_prior=0):
+           erasure_prior=0, *, dem=None, dem_priors=None, dem_supports=None, dem_erased=None):
     """Decode frames sharing one configuration.
 
     priors: (nb, z) or (frames, nb, z), syndromes: (frames, mb, z) bits,
     supports: (logicals, nb, z) bits. erased: (nb, z) or (frames, nb, z) bits of
     erased columns, whose prior becomes erasure_prior (a float LLR in the float
     twin); a frame with an erased column is never decided at iteration zero.
-    Posteriors are held column-major as (nb * z, frames) so that per-slot work
+    dem describes the DEM columns (None or NX 0 for none), with their priors
+    (nx,) or (frames, nx), supports (logicals, nx) and erased bits.
+    Posteriors are held column-major as (nb * z + nx, frames) so that per-slot work
     runs on contiguous rows."""
     arith = Arithmetic(fixed, norm)
     syndromes = np.asarray(syndromes, dtype=np.uint8)
     frames, mb = syndromes.shape[0], syndromes.shape[1]
+    nx = dem_count(dem)
+    if not nx:
+        dem = None
     if erased is None:
         erased = np.zeros((frames, nb, z), dtype=bool)
     erased = np.broadcast_to(np.asarray(erased, dtype=bool), (frames, nb, z))
@@ -203,13 +284,18 @@ def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_
     if erased.any():
         priors = merge_priors(priors, erased, erasure_prior)
     priors = priors.reshape(frames, nb * z)
+    dem_x = dem_inputs(frames, nx, dem_erased, bool).astype(bool)
+    if nx:
+        dem_p = dem_inputs(frames, nx, dem_priors, priors.dtype)
+        if dem_x.any():
+            dem_p = np.where(dem_x, erasure_prior, dem_p)
+        priors = np.concatenate([priors, dem_p], axis=1)
     if fixed:
         p = np.ascontiguousarray(np.clip(priors.astype(np.int16), -POST_MAX, POST_MAX).T)
     else:
         p = np.ascontiguousarray(priors.astype(np.float64).T)
 
-    lanes = np.arange(z)
-    columns = [np.array([col * z + (lanes + shift) % z for col, shift in slots], dtype=np.intp) for slots in code_rows]
+    layers = Layers(code_rows, nb, z, dem)
 
     converged = np.zeros(frames, dtype=bool)
     iterations = np.zeros(frames, dtype=np.int32)
@@ -217,14 +303,14 @@ def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_
 
     # iteration zero
     zero = ~syndromes.reshape(frames, -1).any(axis=1) & (p >= 0).all(axis=0)
-    zero &= ~erased.reshape(frames, -1).any(axis=1)
+    zero &= ~erased.reshape(frames, -1).any(axis=1) & ~dem_x.any(axis=1)
     converged[zero] = True
 
     # finished frames leave the working set, so later cycles cost only what is still running
     live = np.flatnonzero(~zero)
     p = np.ascontiguousarray(p[:, live])
     syn = np.ascontiguousarray(syndromes[live].transpose(1, 2, 0).astype(bool))
-    schedule = build_schedule(code_rows, depth, cap)
+    schedule = build_schedule(code_rows, depth, cap, dem.layer_bits(mb) if nx else None)
     states = [None] * mb
     satisfied = {k: np.ones(len(live), dtype=bool) for k in range(1, cap + 1)}
     flipped, pending = {}, {}
@@ -237,18 +323,16 @@ def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_
         issue = by_cycle.get(cycle)
         if issue is not None:
             r = issue.layer
-            p_read = p[columns[r]]
-            satisfied[issue.iteration] &= ~check_fails(p_read, syn[r])
-            delta, states[r] = layer_update(arith, p_read, syn[r], states[r])
+            p_read = layers.read(p, r)
+            active = layers.active[r]
+            satisfied[issue.iteration] &= ~check_fails(p_read, syn[r], active)
+            delta, states[r] = layer_update(arith, p_read, syn[r], states[r], active)
             pending[cycle + depth - 1] = (r, delta)
 
         write = pending.pop(cycle, None)
         if write is not None:
             r, delta = write
-            before = p[columns[r]]
-            after = arith.clamp(before + delta)
-            p[columns[r]] = after
-            flipped[cycle] = ((before < 0) != (after < 0)).any(axis=(0, 1))
+            flipped[cycle] = layers.write(arith, p, r, delta)
 
         k = verdicts.get(cycle)
         if k is None:
@@ -260,7 +344,7 @@ def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_
         done = satisfied[k] & stable
         if k == cap:
             # check-only sweep: write-backs are disabled, so the posteriors are final
-            converged[live] = done | syndrome_ok(p, columns, syn)
+            converged[live] = done | syndrome_ok(p, layers, syn)
             done = np.ones(len(live), dtype=bool)
         else:
             converged[live[done]] = True
@@ -274,32 +358,50 @@ def decode(code_rows, nb, z, priors, syndromes, supports, norm, cap, depth=PIPE_
         flipped = {t: v[keep] for t, v in flipped.items() if t >= cycle - 16}
         pending = {t: (r, d[..., keep]) for t, (r, d) in pending.items()}
 
-    final = final.T.reshape(frames, nb, z)
-    confidence, correction = confidence_pass(arith, final, supports)
+    final = final.T
+    dem_final = np.ascontiguousarray(final[:, nb * z :]) if nx else None
+    final = final[:, : nb * z].reshape(frames, nb, z)
+    confidence, correction = confidence_pass(arith, final, supports, dem_final, dem_supports)
     confidence[zero] = arith.full_scale()
     correction[zero] = 0
-    return Result(converged, iterations, confidence, correction, final, erased_count(erased))
+    count = erased_count(erased) + dem_x.sum(axis=1)
+    return Result(converged, iterations, confidence, correction, final, count, dem_final)
 
 
-def check_fails(p_read, syndrome):
-    return (np.logical_xor.reduce(p_read < 0, axis=0) ^ syndrome).any(axis=0)
+def check_fails(p_read, syndrome, active=None):
+    hard = p_read < 0
+    if active is not None:
+        hard = hard & active[..., None]
+    return (np.logical_xor.reduce(hard, axis=0) ^ syndrome).any(axis=0)
 
 
-def syndrome_ok(p, columns, syn):
+def syndrome_ok(p, layers, syn):
     ok = np.ones(p.shape[1], dtype=bool)
-    for r, index in enumerate(columns):
-        ok &= ~check_fails(p[index], syn[r])
+    for r in range(len(layers.index)):
+        ok &= ~check_fails(layers.read(p, r), syn[r], layers.active[r])
     return ok
 
 
-def confidence_pass(arith, p, supports):
+def confidence_pass(arith, p, supports, dem_p=None, dem_supports=None):
+    """Correction and confidence over the supports; the DEM word follows the
+    block-columns when dem_p (frames, nx) is given."""
     frames = len(p)
     correction = np.zeros(frames, dtype=np.int64)
     magnitude = np.abs(p).reshape(frames, -1)
     hard = (p < 0).reshape(frames, -1)
+    supports = np.asarray(supports).reshape(len(supports), magnitude.shape[1])
+    if dem_p is not None:
+        nx = dem_p.shape[1]
+        magnitude = np.concatenate([magnitude, np.abs(dem_p)], axis=1)
+        hard = np.concatenate([hard, dem_p < 0], axis=1)
+        if dem_supports is None:
+            extra = np.zeros((len(supports), nx), dtype=supports.dtype)
+        else:
+            extra = np.asarray(dem_supports)[: len(supports), :nx].astype(supports.dtype)
+        supports = np.concatenate([supports, extra], axis=1)
     confidence = np.full(frames, arith.full_scale(), dtype=np.int64 if arith.fixed else np.float64)
     for l, support in enumerate(supports):
-        support = support.reshape(-1).astype(bool)
+        support = support.astype(bool)
         if not support.any():
             continue
         bit = np.logical_xor.reduce(hard[:, support], axis=1)
@@ -308,10 +410,12 @@ def confidence_pass(arith, p, supports):
     return confidence, correction
 
 
-def carry(code_rows, z, syndrome, posterior, first_row, columns, flips=None):
+def carry(code_rows, z, syndrome, posterior, first_row, columns, flips=None, *, dem=None, dem_posterior=None,
+          dem_flips=None):
     """Detector rows from first_row up with the hard decisions of the committed
     block-columns XORed in, as the next window receives them. flips (frames, nb, z)
-    corrects the hard decisions of frames solved by OSD."""
+    corrects the hard decisions of frames solved by OSD. With DEM columns the
+    committed DEM hard decisions enter through the permutation slots of each row."""
     lanes = np.arange(z)
     hard = np.asarray(posterior) < 0
     if flips is not None:
@@ -321,19 +425,31 @@ def carry(code_rows, z, syndrome, posterior, first_row, columns, flips=None):
         for col, shift in code_rows[r]:
             if columns[col]:
                 rows[:, r - first_row] ^= hard[:, col, (lanes + shift) % z]
+    if dem_count(dem):
+        dem_hard = np.asarray(dem_posterior) < 0
+        if dem_flips is not None:
+            dem_hard = dem_hard ^ dem_flips
+        dem_hard = dem_hard & dem.committed()[None]
+        slots = dem.slot_lanes(len(code_rows), z)
+        for r in range(first_row, len(code_rows)):
+            for _, pi, active in slots[r]:
+                rows[:, r - first_row] ^= dem_hard[:, np.where(active, pi, 0)] & active[None]
     return rows.astype(np.uint8)
 
 
 # ordered-statistics post-processor
 
 
-def parity_matrix(code_rows, nb, z):
-    """H over GF(2) as booleans: row b Z + l is check (b, l), column c Z + i is lane i of block-column c."""
+def parity_matrix(code_rows, nb, z, dem=None):
+    """H over GF(2) as booleans: row b Z + l is check (b, l), column c Z + i is lane i of block-column c,
+    and column nb Z + j is DEM column j."""
     h = np.zeros((len(code_rows) * z, nb * z), dtype=bool)
     lanes = np.arange(z)
     for b, slots in enumerate(code_rows):
         for col, shift in slots:
             h[b * z + lanes, col * z + (lanes + shift) % z] = True
+    if dem_count(dem):
+        h = np.concatenate([h, dem.parity(len(code_rows), z)], axis=1)
     return h
 
 
@@ -360,14 +476,17 @@ class Osd:
         return [int(n) for n in self.candidates[self.solution]]
 
 
-def osd(code_rows, nb, z, posterior, syndrome, k, order, h=None):
+def osd(code_rows, nb, z, posterior, syndrome, k, order, h=None, *, dem=None, dem_posterior=None):
     """OSD of one frame from its final posteriors (nb, z) and detector bits (mb, z).
-    Integer posteriors give the bit-exact result, float posteriors the float twin."""
-    posterior = np.asarray(posterior)
-    h = parity_matrix(code_rows, nb, z) if h is None else h
-    keys = np.abs(posterior).reshape(-1)
-    hard = (posterior < 0).reshape(-1)
-    active = nb * z
+    Integer posteriors give the bit-exact result, float posteriors the float twin.
+    DEM columns (dem_posterior (nx,)) follow as column indices nb z + j."""
+    posterior = np.asarray(posterior).reshape(-1)
+    if dem_count(dem):
+        posterior = np.concatenate([posterior, np.asarray(dem_posterior).reshape(-1)[: dem.nx]])
+    h = parity_matrix(code_rows, nb, z, dem) if h is None else h
+    keys = np.abs(posterior)
+    hard = posterior < 0
+    active = len(posterior)
     count = min(k, active)
     candidates = np.lexsort((np.arange(active), keys))[:count]
     h_s = h[:, candidates]
@@ -425,32 +544,43 @@ class OsdBatch:
     cost: np.ndarray
     correction: np.ndarray
     flips: np.ndarray
+    dem_flips: np.ndarray = None
 
 
-def post_process(code_rows, nb, z, result, syndromes, supports, k, order):
+def post_process(code_rows, nb, z, result, syndromes, supports, k, order, *, dem=None, dem_supports=None):
     """OSD on every unconverged frame of a decode() result. The correction returned is the
-    confidence pass's with the logical parity of each winner XORed in."""
+    confidence pass's with the logical parity of each winner XORed in. dem_supports
+    (logicals, nx) holds the DEM lanes of each support, masked like supports."""
     frames = len(result.converged)
+    nx = dem_count(dem)
     fixed = np.issubdtype(np.asarray(result.posterior).dtype, np.integer)
     ran = ~np.asarray(result.converged, dtype=bool)
     solved = np.zeros(frames, dtype=bool)
     cost = np.zeros(frames, dtype=np.int64 if fixed else np.float64)
     correction = np.array(result.correction, dtype=np.int64)
-    flips = np.zeros((frames, nb, z), dtype=bool)
+    flips = np.zeros((frames, nb * z + nx), dtype=bool)
     supports = np.asarray(supports).reshape(len(supports), nb * z).astype(bool)
-    h = parity_matrix(code_rows, nb, z)
+    if nx:
+        extra = np.zeros((len(supports), nx), dtype=bool)
+        if dem_supports is not None:
+            extra = np.asarray(dem_supports)[: len(supports), :nx].astype(bool)
+        supports = np.concatenate([supports, extra], axis=1)
+    h = parity_matrix(code_rows, nb, z, dem)
 
     for f in np.flatnonzero(ran):
-        out = osd(code_rows, nb, z, result.posterior[f], syndromes[f], k, order, h)
+        dem_posterior = result.dem_posterior[f] if nx else None
+        out = osd(code_rows, nb, z, result.posterior[f], syndromes[f], k, order, h, dem=dem,
+                  dem_posterior=dem_posterior)
         if not out.solved:
             continue
         solved[f] = True
         cost[f] = out.cost
-        flips[f].reshape(-1)[out.flipped()] = True
+        flips[f, out.flipped()] = True
         for l, support in enumerate(supports):
             if np.count_nonzero(support[out.flipped()]) & 1:
                 correction[f] ^= 1 << l
-    return OsdBatch(ran, solved, cost, correction, flips)
+    dem_flips = np.ascontiguousarray(flips[:, nb * z :]) if nx else None
+    return OsdBatch(ran, solved, cost, correction, flips[:, : nb * z].reshape(frames, nb, z), dem_flips)
 
 
 @dataclass
@@ -467,7 +597,8 @@ class AttemptResult:
 
 
 def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr, commit_rounds, commit_mask,
-                   depth=PIPE_DEPTH, fixed=True, osd=None, flags=None, flag_beats=0, sources=None, erasure_prior=0):
+                   depth=PIPE_DEPTH, fixed=True, osd=None, flags=None, flag_beats=0, sources=None, erasure_prior=0, *,
+                   dem=None, dem_priors=None, dem_supports=None):
     """Sliding-window decoding of attempts sharing one configuration.
 
     detectors: (frames, rows, z) bits of whole attempts, rows = MB + k C BPR.
@@ -477,7 +608,8 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
     flags: (frames, rounds FB, z) flag words of the whole attempt, FB words a
     round; window j reads the words of its own rounds through sources, one
     (enable, word index) or None per block-column. erased counts the erased
-    columns of the attempt, saturated."""
+    columns of the attempt, saturated. dem adds DEM columns, committed by a middle
+    window through dem.commit_mask and erased through dem.source."""
     mb = len(code_rows)
     step = commit_rounds * bpr
     detectors = np.asarray(detectors, dtype=np.uint8)
@@ -486,6 +618,13 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
     columns = np.array([(commit_mask >> col) & 1 for col in range(nb)], dtype=bool)
     supports = np.asarray(supports)
     committed = supports * columns[None, :, None].astype(supports.dtype)
+    nx = dem_count(dem)
+    if not nx:
+        dem = None
+    dem_committed = None
+    if nx and dem_supports is not None:
+        dem_supports = np.asarray(dem_supports)[:, :nx]
+        dem_committed = dem_supports * dem.committed()[None].astype(dem_supports.dtype)
     use_flags = flags is not None and flag_beats > 0
     if use_flags:
         flags = np.asarray(flags, dtype=bool)
@@ -508,22 +647,28 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
     for j in range(count):
         final = j == count - 1
         window_supports = supports if final else committed
-        erased = None
+        window_dem_supports = dem_supports if final else dem_committed
+        erased = dem_erased = None
         if use_flags:
             first = j * commit_rounds * flag_beats
             words = flags[:, first : first + window_rounds * flag_beats]
             erased = erased_columns(words, sources, nb, z)
             counted = erased_count(erased, None if final else columns)
+            if nx:
+                dem_erased = dem.erased(words, flag_beats)
+                counted = counted + (dem_erased if final else dem_erased & dem.committed()[None]).sum(axis=1)
             erased_total = np.minimum(ERASED_MAX, erased_total + counted)
         result = decode(code_rows, nb, z, priors, syndrome, window_supports, norm, cap, depth, fixed, erased,
-                        erasure_prior)
+                        erasure_prior, dem=dem, dem_priors=dem_priors, dem_supports=window_dem_supports,
+                        dem_erased=dem_erased)
         windows.append(result)
-        flips = None
+        flips = dem_flips = None
         window_correction = result.correction
         if osd is not None:
-            batch = post_process(code_rows, nb, z, result, syndrome, window_supports, *osd)
+            batch = post_process(code_rows, nb, z, result, syndrome, window_supports, *osd, dem=dem,
+                                 dem_supports=window_dem_supports)
             window_osd.append(batch)
-            flips = batch.flips
+            flips, dem_flips = batch.flips, batch.dem_flips
             window_correction = batch.correction
             settled &= result.converged | batch.solved
             solved_any |= batch.solved
@@ -536,7 +681,8 @@ def decode_attempt(code_rows, nb, z, priors, detectors, supports, norm, cap, bpr
         correction ^= window_correction
         if not final:
             start = mb + j * step
-            retained = carry(code_rows, z, syndrome, result.posterior, step, columns, flips)
+            retained = carry(code_rows, z, syndrome, result.posterior, step, columns, flips, dem=dem,
+                             dem_posterior=result.dem_posterior, dem_flips=dem_flips)
             syndrome = np.concatenate([retained, detectors[:, start : start + step]], axis=1)
     osd_bit = settled & solved_any
     return AttemptResult(converged, iterations, confidence, correction, windows, osd_bit, osd_cost, window_osd,

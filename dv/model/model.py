@@ -6,9 +6,12 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+import benes
 import decoder
+import dem as dem_model
 
 ID_VALUE = 0x494D4204
+DEM_ID_VALUE = 0x494D4205
 OUTCOME_W = 16
 LOGICALS = 16
 HIST_BINS = 16
@@ -43,11 +46,23 @@ REG_COMMIT_MASK = 0x118
 REG_OSD = 0x11C
 REG_OSD_LIMITS = 0x120
 REG_ERASURE = 0x124
+REG_DEM = 0x12C
+REG_DEM_SOURCE = 0x130
+REG_DEM_COMMIT_MASK = 0x134
 REG_OUTCOME_MAP = 0x140
 REG_ERASURE_SOURCE_BASE = 0x180
 REG_SLOT_BASE = 0x200
 REG_LLR_BASE = 0x1000
 REG_SUPPORT_BASE = 0x2000
+REG_PERM_BASE = 0x800
+REG_PERM_END = 0xC00
+REG_LLR_DEM = 0x1800
+REG_SUPPORT_DEM = 0x3000
+PERM_ROW_BYTES = 128
+PERM_SLOT_BYTES = 64
+PERM_MASK_WORD = 1
+PERM_SETTING_WORD = 3
+PERM_SETTING_WORDS = 11
 
 CMD_COMMIT = 1
 CMD_FLUSH = 2
@@ -73,6 +88,9 @@ CERR_DECODE = 7
 CERR_SLIDING = 8
 CERR_OSD = 9
 CERR_ERASURE = 10
+CERR_DEM_SLOTS = 11
+CERR_DEM_EDGES = 12
+CERR_DEM_COMMIT = 13
 
 STATUS_DECODED = 0
 STATUS_FRAME_ERROR = 1
@@ -133,6 +151,26 @@ class Build:
     def flag_word_mask(self):
         return (1 << (self.fw_max - 1).bit_length()) - 1
 
+    @property
+    def nx_mask(self):
+        return (1 << self.z_max.bit_length()) - 1
+
+    @property
+    def lane_mask(self):
+        return (1 << self.z_max) - 1
+
+    @property
+    def network(self):
+        return benes.Network(self.z_max)
+
+    @property
+    def llr_words(self):
+        return -(-self.z_max // 4)
+
+    @property
+    def support_halves(self):
+        return -(-self.z_max // 32)
+
 
 FULL = Build(z_max=64, mb_max=8, nb_max=24, slots=12, k_max=32)
 LAYOUT = Build(z_max=16, mb_max=8, nb_max=24, slots=12, k_max=16)
@@ -171,6 +209,12 @@ class Bank:
     slots: np.ndarray = None
     llr: np.ndarray = None
     support: np.ndarray = None
+    nx: int = 0
+    dem_source: tuple = (0, 0)
+    dem_commit_mask: int = 0
+    perms: list = None
+    llr_dem: np.ndarray = None
+    support_dem: np.ndarray = None
 
     def __post_init__(self):
         rows, width = self.build.mb_max, self.build.slots
@@ -184,16 +228,65 @@ class Bank:
             self.llr = np.zeros((self.build.nb_max, self.build.z_max), dtype=np.int64)
         if self.support is None:
             self.support = np.zeros((self.build.nb_max, LOGICALS, self.build.z_max), dtype=np.uint8)
+        if self.perms is None:
+            self.perms = [[[0, 0, 0] for _ in range(dem_model.SLOTS_PER_ROW)] for _ in range(rows)]
+        if self.llr_dem is None:
+            self.llr_dem = np.zeros(self.build.z_max, dtype=np.int64)
+        if self.support_dem is None:
+            self.support_dem = np.zeros((LOGICALS, self.build.z_max), dtype=np.uint8)
+
+    def permutation_position(self, r, s):
+        """True when slot position s of block-row r is a permutation position with its enable set."""
+        k = s - (self.build.slots - dem_model.SLOTS_PER_ROW)
+        return k >= 0 and bool(self.perms[r][k][0])
+
+    def circulant_slots(self, r):
+        """(valid, block-column, shift) of the slot positions of row r that are not enabled permutation positions."""
+        return [tuple(int(v) for v in slot) for s, slot in enumerate(self.slots[r])
+                if not self.permutation_position(r, s)]
 
     def code_rows(self):
         rows = []
         for r in range(self.mb):
             row = []
-            for valid, col, shift in self.slots[r]:
+            for valid, col, shift in self.circulant_slots(r):
                 if valid:
-                    row.append((int(col), int(shift)))
+                    row.append((col, shift))
             rows.append(row)
         return rows
+
+    def dem(self):
+        """The DEM description, None with NX = 0."""
+        if not self.nx:
+            return None
+        perms = [[tuple(slot) for slot in row] for row in self.perms]
+        return dem_model.Dem(self.build.z_max, self.nx, perms, self.dem_commit_mask, self.dem_source)
+
+    def dem_priors(self):
+        signed = np.where(self.llr_dem >= 128, self.llr_dem - 256, self.llr_dem)
+        return signed[: self.nx]
+
+    def dem_supports(self):
+        return self.support_dem[: self.logicals, : self.nx]
+
+    def column_count(self):
+        """Block-columns walked by initialization and the confidence pass, the DEM word included."""
+        return self.nb + (1 if self.nx else 0)
+
+    def job_time(self, depth=decoder.PIPE_DEPTH):
+        return 16 + 2 * self.column_count() + (self.iter_cap + 1) * max(self.mb, depth) + 3 * depth
+
+    def osd_time(self):
+        return 16 + self.column_count() + self.osd_k + 2 * -(-self.osd_k // 8)
+
+    def window_time(self, depth=decoder.PIPE_DEPTH):
+        return self.job_time(depth) + self.mb + depth
+
+    def job_time_osd(self, depth=decoder.PIPE_DEPTH):
+        return self.job_time(depth) + (self.osd_time() if self.osd_enable else 0)
+
+    def window_time_osd(self, depth=decoder.PIPE_DEPTH):
+        return self.window_time(depth) + (self.osd_time() if self.osd_enable else 0)
 
     def priors(self):
         signed = np.where(self.llr >= 128, self.llr - 256, self.llr)
@@ -225,7 +318,7 @@ class Bank:
         weight = np.zeros(32, dtype=int)
         for r in range(min(self.mb, b.mb_max)):
             cols = []
-            for valid, col, shift in self.slots[r]:
+            for valid, col, shift in self.circulant_slots(r):
                 if not valid:
                     continue
                 if col >= self.nb:
@@ -248,11 +341,19 @@ class Bank:
             error |= 1 << CERR_OSD
         if self.flag_beats and not self.erasure_legal():
             error |= 1 << CERR_ERASURE
+        if self.nx:
+            rows = min(self.mb, b.mb_max)
+            sliding_rows = min(self.commit_rounds * self.bpr, rows) if self.sliding else None
+            description = dem_model.Dem(b.z_max, self.nx, self.perms, self.dem_commit_mask, self.dem_source)
+            for rule in description.rule_errors(rows, self.z, sliding_rows):
+                error |= 1 << rule
         return error
 
     def erasure_legal(self):
         words = self.flag_words()
         if words > self.build.fw_max:
+            return False
+        if self.nx and self.dem_source[0] and self.dem_source[1] >= words:
             return False
         return all(word < words for enable, word in self.erasure_sources() if enable)
 
@@ -261,7 +362,7 @@ class Bank:
             return False
         # a block-column at or above NB fails rule 2 and needs no mask bit
         for r in range(min(self.commit_rounds * self.bpr, self.build.mb_max)):
-            for valid, col, _ in self.slots[r]:
+            for valid, col, _ in self.circulant_slots(r):
                 if valid and int(col) < self.nb and not (self.commit_mask >> int(col)) & 1:
                     return False
         return True
@@ -296,7 +397,7 @@ class Job:
         if self.syndrome is None:
             self.syndrome = np.zeros((self.bank.mb, self.bank.z), dtype=np.uint8)
         if self.flags is None:
-            self.flags = np.zeros((self.bank.build.fw_max, self.bank.z), dtype=np.uint8)
+            self.flags = np.zeros((self.bank.build.fw_max, self.bank.build.z_max), dtype=np.uint8)
 
     def fold(self, converged, iterations, confidence, correction, solved=False, cost=0, erased=0):
         self.erased = min(ERASED_MAX, self.erased + erased)
@@ -375,35 +476,53 @@ def window_erasures(bank, flags):
     return decoder.erased_columns(words, bank.erasure_sources(), bank.nb, bank.z)
 
 
+def window_dem_erasures(bank, description, flags):
+    """Erased DEM columns (1, nx), None without DEM columns or flag beats."""
+    if description is None or not bank.flag_beats or flags is None:
+        return None
+    return description.erased(np.asarray(flags)[None, : bank.flag_words()], bank.flag_beats)
+
+
 def decode_window(bank, syndrome, final, depth=decoder.PIPE_DEPTH, flags=None):
     """One window of an attempt; a middle window's confidence pass sees the committed
-    block-columns only, and its carry is set when it is not final. flags holds the
-    window's flag words (words, z)."""
+    block-columns and DEM columns only, and its carry is set when it is not final.
+    flags holds the window's flag words (words, Z_MAX lanes)."""
     supports = bank.supports()
     columns = bank.commit_columns()
+    description = bank.dem()
+    dem_supports = bank.dem_supports() if description else None
     if not final:
         supports = supports * columns[None, :, None].astype(supports.dtype)
+        if description:
+            dem_supports = dem_supports * description.committed()[None].astype(dem_supports.dtype)
     rows = bank.code_rows()
     erased = window_erasures(bank, flags)
+    dem_erased = window_dem_erasures(bank, description, flags)
     result = decoder.decode(rows, bank.nb, bank.z, bank.priors(), syndrome[None], supports, bank.norm, bank.iter_cap,
-                            depth=depth, erased=erased, erasure_prior=bank.erasure_prior)
+                            depth=depth, erased=erased, erasure_prior=bank.erasure_prior, dem=description,
+                            dem_priors=bank.dem_priors() if description else None, dem_supports=dem_supports,
+                            dem_erased=dem_erased)
     window = Window(bool(result.converged[0]), int(result.iterations[0]), int(result.confidence[0]),
                     int(result.correction[0]))
     if erased is not None:
         window.erased = int(decoder.erased_count(erased, None if final else columns)[0])
+    if dem_erased is not None:
+        counted = dem_erased[0] if final else dem_erased[0] & description.committed()
+        window.erased += int(counted.sum())
 
-    flips = None
+    flips = dem_flips = None
     if bank.osd_enable:
         batch = decoder.post_process(rows, bank.nb, bank.z, result, syndrome[None], supports, bank.osd_k,
-                                     bank.osd_order)
+                                     bank.osd_order, dem=description, dem_supports=dem_supports)
         window.osd_ran = bool(batch.ran[0])
         window.solved = bool(batch.solved[0])
         window.cost = int(batch.cost[0])
         window.correction = int(batch.correction[0])
-        flips = batch.flips
+        flips, dem_flips = batch.flips, batch.dem_flips
     if not final:
         first = bank.commit_rounds * bank.bpr
-        window.carry = decoder.carry(rows, bank.z, syndrome[None], result.posterior, first, columns, flips)[0]
+        window.carry = decoder.carry(rows, bank.z, syndrome[None], result.posterior, first, columns, flips,
+                                     dem=description, dem_posterior=result.dem_posterior, dem_flips=dem_flips)[0]
     return window
 
 
@@ -436,10 +555,16 @@ def masked_clean(bank, word):
 IDLE, OPEN, DISCARD = "IDLE", "OPEN", "DISCARD"
 
 
+UNMAPPED = "unmapped"
+
+
 class Block:
-    def __init__(self, build=FULL, depth=decoder.PIPE_DEPTH):
+    def __init__(self, build=FULL, depth=decoder.PIPE_DEPTH, dem=False):
         self.build = build
         self.depth = depth
+        # the released design has no DEM registers; dem=True is the design with DEM columns
+        self.dem = dem
+        self.dem_written = False
         self.banks = [Bank(build), Bank(build)]
         self.active = 0
         self.configured = False
@@ -481,8 +606,109 @@ class Block:
     def shadow(self):
         return self.banks[1 - self.active]
 
+    def dem_address(self, addr):
+        """Decode of an address that the DEM columns add or change: a field tuple, UNMAPPED,
+        or None for an address decoded as in the released design."""
+        b = self.build
+        if addr == REG_DEM:
+            return ("nx",)
+        if addr == REG_DEM_SOURCE:
+            return ("source",)
+        if addr in (REG_DEM_COMMIT_MASK, REG_DEM_COMMIT_MASK + 4):
+            return ("commit", (addr - REG_DEM_COMMIT_MASK) // 4)
+        if REG_PERM_BASE <= addr < REG_PERM_END:
+            r, rest = divmod(addr - REG_PERM_BASE, PERM_ROW_BYTES)
+            k, offset = divmod(rest, PERM_SLOT_BYTES)
+            return ("perm", r, k, offset // 4) if r < b.mb_max else UNMAPPED
+        dem_col = (REG_LLR_DEM - REG_LLR_BASE) // 64
+        if REG_LLR_BASE <= addr < REG_SUPPORT_BASE:
+            col, offset = divmod(addr - REG_LLR_BASE, 64)
+            if (col < b.nb_max or col == dem_col) and offset < 4 * b.llr_words:
+                return ("llr", min(col, b.nb_max), offset)
+            return UNMAPPED
+        if REG_SUPPORT_BASE <= addr < 2 * REG_SUPPORT_BASE:
+            col, rest = divmod(addr - REG_SUPPORT_BASE, 128)
+            logical, half = divmod(rest // 4, 2)
+            if (col < b.nb_max or col == dem_col) and half < b.support_halves:
+                return ("support", min(col, b.nb_max), logical, half)
+            return UNMAPPED
+        return None
+
+    def write_dem_config(self, field, data):
+        bank, b = self.shadow, self.build
+        kind = field[0]
+        if kind == "nx":
+            bank.nx = data & b.nx_mask
+        elif kind == "source":
+            bank.dem_source = (data & 1, (data >> 8) & b.flag_word_mask)
+        elif kind == "commit":
+            shift = 32 * field[1]
+            valid = (b.lane_mask >> shift) & 0xFFFFFFFF
+            bank.dem_commit_mask = bank.dem_commit_mask & ~(valid << shift) | (data & valid) << shift
+        elif kind == "perm":
+            _, r, k, word = field
+            slot = bank.perms[r][k]
+            if word == 0:
+                slot[0] = data & 1
+            elif PERM_MASK_WORD <= word < PERM_SETTING_WORD:
+                shift = 32 * (word - PERM_MASK_WORD)
+                valid = (b.lane_mask >> shift) & 0xFFFFFFFF
+                slot[2] = slot[2] & ~(valid << shift) | (data & valid) << shift
+            elif word < PERM_SETTING_WORD + PERM_SETTING_WORDS:
+                shift = 32 * (word - PERM_SETTING_WORD)
+                valid = (((1 << b.network.bits) - 1) >> shift) & 0xFFFFFFFF
+                slot[1] = slot[1] & ~(valid << shift) | (data & valid) << shift
+        elif kind == "llr":
+            _, col, offset = field
+            table = bank.llr_dem if col == b.nb_max else bank.llr[col]
+            for byte in range(4):
+                if offset + byte < b.z_max:
+                    table[offset + byte] = (data >> (8 * byte)) & 0xFF
+            self.dem_written |= col == b.nb_max
+        elif kind == "support":
+            _, col, logical, half = field
+            table = bank.support_dem[logical] if col == b.nb_max else bank.support[col, logical]
+            for bit in range(32):
+                lane = 32 * half + bit
+                if lane < b.z_max:
+                    table[lane] = (data >> bit) & 1
+            self.dem_written |= col == b.nb_max
+
+    def read_dem_config(self, field):
+        bank, b = self.shadow, self.build
+        kind = field[0]
+        if kind == "nx":
+            return bank.nx
+        if kind == "source":
+            return bank.dem_source[0] | bank.dem_source[1] << 8
+        if kind == "commit":
+            return (bank.dem_commit_mask >> (32 * field[1])) & 0xFFFFFFFF
+        if kind == "perm":
+            _, r, k, word = field
+            enable, setting, mask = bank.perms[r][k]
+            if word == 0:
+                return enable
+            if PERM_MASK_WORD <= word < PERM_SETTING_WORD:
+                return (mask >> (32 * (word - PERM_MASK_WORD))) & 0xFFFFFFFF
+            if word < PERM_SETTING_WORD + PERM_SETTING_WORDS:
+                return (setting >> (32 * (word - PERM_SETTING_WORD))) & 0xFFFFFFFF
+            return 0
+        if kind == "llr":
+            _, col, offset = field
+            table = bank.llr_dem if col == b.nb_max else bank.llr[col]
+            return sum(int(table[offset + i]) << (8 * i) for i in range(4) if offset + i < b.z_max)
+        _, col, logical, half = field
+        table = bank.support_dem[logical] if col == b.nb_max else bank.support[col, logical]
+        return sum(int(table[32 * half + bit]) << bit for bit in range(32) if 32 * half + bit < b.z_max)
+
     def write_config(self, addr, data):
         bank, b = self.shadow, self.build
+        if self.dem:
+            field = self.dem_address(addr)
+            if field is not None:
+                if field != UNMAPPED:
+                    self.write_dem_config(field, data)
+                return
         if addr == REG_GEOMETRY:
             bank.mb = data & b.geometry_mask["mb"]
             bank.nb = (data >> 4) & b.geometry_mask["nb"]
@@ -541,6 +767,10 @@ class Block:
 
     def read_config(self, addr):
         bank, b = self.shadow, self.build
+        if self.dem:
+            field = self.dem_address(addr)
+            if field is not None:
+                return None if field == UNMAPPED else self.read_dem_config(field)
         if addr == REG_GEOMETRY:
             return bank.mb | bank.nb << 4 | bank.z << 9 | bank.rounds << 16 | bank.bpr << 20
         if addr == REG_DECODE:
@@ -643,7 +873,7 @@ class Block:
         if addr & 3:
             return 0, 1
         if addr == REG_ID:
-            return ID_VALUE, 0
+            return (DEM_ID_VALUE if self.dem else ID_VALUE), 0
         if addr == REG_CTRL:
             return self.enable, 0
         if addr == REG_CMD:
@@ -695,12 +925,24 @@ class Block:
         self.busy = True
         self.finish_commit()
 
+    def commit_cycles(self):
+        """Cycles of a commit of the shadow bank now: the check, and the copy on idle tables."""
+        b = self.build
+        check = b.mb_max + 3 if not self.shadow.nx else 2 * b.mb_max + 4
+        copy_cycles = 2 * b.nb_max + (4 if self.dem_written else 2)
+        return check, copy_cycles
+
     def finish_commit(self):
         if not self.busy:
             return
         if self.job is not None and self.job.bank_index == self.old_bank:
             return
+        old = self.banks[self.old_bank]
         self.banks[self.old_bank] = copy.deepcopy(self.banks[self.active])
+        if not self.dem_written:
+            # the copy leaves the DEM table words out until one has been written
+            self.banks[self.old_bank].llr_dem = old.llr_dem
+            self.banks[self.old_bank].support_dem = old.support_dem
         self.busy = False
         self.irq_status |= 1 << IRQ_COMMIT_DONE
 
@@ -758,7 +1000,8 @@ class Block:
         flag = job.position % span >= bank.bpr
         job.position += 1
         if flag:
-            job.flags[job.word] = lanes_of(raw, bank.z)
+            # the DEM source reads flag bits at and above Z
+            job.flags[job.word] = lanes_of(tdata, bank.build.z_max)
             job.word += 1
             ends = job.word == bank.flag_words()
         else:
