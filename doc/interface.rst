@@ -943,7 +943,9 @@ committed. Bits at and above NX are ignored.
 ``CFG_DEM_SOURCE`` is the erasure source of the DEM block-column: an enable and a flag word index, as for a circulant
 block-column. With FB > 0 and NX > 0, DEM column j < NX is erased when the source is enabled and bit j of the source
 flag word is set. Flag word bits at and above Z are ignored for circulant block-columns only. The DEM block-column
-reads every bit below NX, so a DEM column at a lane at or above Z can be erased. Erased DEM columns take the erasure
+reads every bit below NX, so a DEM column at a lane at or above Z can be erased. An aggregator that leaves flag bits
+at and above Z set must therefore give the DEM block-column a flag word of its own, whose bits below NX are the flags
+of the DEM columns. Erased DEM columns take the erasure
 prior and are counted like erased circulant columns: in a middle window those whose commit mask bit is set, in a final
 window or a job all of them. Commit rule 10 also asks, with NX > 0 and the DEM source enabled, that it names a flag
 word below ROUNDS x FB.
@@ -970,7 +972,8 @@ of the LLR or support table has been written over APB since reset, every later c
 both tables, whatever NX holds, and needs 2 NB_MAX + 4 cycles (52 at full size) on idle tables. A good commit with
 NX > 0, no job in flight and idle tables is then busy for 2 MB_MAX + 2 NB_MAX + 8 cycles (72 at full size). Until
 such a write, the copy leaves the DEM words out and keeps its length, so the timing of software that never uses the
-feature is unchanged, and the shadow's DEM words, never written, hold no content that a job could read.
+feature is unchanged. DEM words that were never written hold unknown content, as every table word does after reset,
+and a bank with NX > 0 must have its DEM words written before it is committed.
 
 Events
 ~~~~~~

@@ -225,8 +225,10 @@ def row_cases(z_max, dem_columns):
 
 
 def dem_cases():
-    """Slot edge lists of the DEM variants of the test codes, none until the codes carry DEM columns."""
-    return []
+    """Slot edge lists of the DEM variants of the test codes, routed at the full build's Z_MAX."""
+    import codes
+
+    return [case for variant in codes.dem_variants().values() for case in row_cases(FULL_Z_MAX, variant.edges)]
 
 
 def write_cases(path, cases):

@@ -6,6 +6,9 @@ from dataclasses import dataclass, field
 import galois
 import numpy as np
 
+import benes
+import dem
+
 GF2 = galois.GF(2)
 
 MB_LIMIT = 8
@@ -14,6 +17,7 @@ Z_LIMIT = 64
 SLOT_LIMIT = 12
 COL_WEIGHT_LIMIT = 6
 LOGICAL_LIMIT = 16
+PERM_SLOTS = 2
 
 DATA = 0
 MEASUREMENT = 1
@@ -395,6 +399,197 @@ def small_codes():
 
 def test_codes():
     return {"bb144": gross_code(), "hgp16": hgp_code(), "bb90_r2": bb90_window(2)}
+
+
+# DEM variants: each DEM column is a correlated error on two data columns of one round that share a check.
+# The count per code is the most that the rejection draw below reaches in well under a second, at most two
+# DEM edges per check (bb144 has room for at most 36 columns of weight 4).
+DEM_SEED = 29
+DEM_COUNTS = {"bb144": 34, "hgp16": 64}
+DEM_EDGES_PER_CHECK = 2
+DEM_DRAWS = 2000
+
+# a DEM column's error rate is its own factor times the data rate p, the factor drawn uniformly from this range
+# once with the columns, so its prior lies between the data prior and the measurement prior
+DEM_RATE_FACTORS = (0.5, 1.0)
+
+
+@dataclass
+class DemVariant:
+    code: QcCode
+    pairs: np.ndarray
+    factors: np.ndarray
+    edges: list
+    perms: list
+    supports: np.ndarray
+    z_max: int = Z_LIMIT
+
+    @property
+    def name(self):
+        return self.code.name + "_dem"
+
+    @property
+    def nx(self):
+        return len(self.pairs)
+
+    def combination(self):
+        """Column j is the sum of the two data columns of pair j."""
+        m = np.zeros((self.code.n, self.nx), dtype=np.uint8)
+        m[self.pairs[:, 0], np.arange(self.nx)] = 1
+        m[self.pairs[:, 1], np.arange(self.nx)] = 1
+        return m
+
+    def parity(self):
+        h = np.zeros((self.code.mb * self.code.z, self.nx), dtype=np.uint8)
+        for column, edges in enumerate(self.edges):
+            for row, lane in edges:
+                h[row * self.code.z + lane, column] = 1
+        return h
+
+    def syndrome(self, errors):
+        errors = np.atleast_2d(errors).astype(np.int64)
+        return (errors @ self.parity().T.astype(np.int64)) & 1
+
+    def logical_flips(self, errors):
+        errors = np.atleast_2d(errors).astype(np.int64)
+        return (errors @ self.supports[:, : self.nx].T.astype(np.int64)) & 1
+
+    def rates(self, p):
+        return self.factors * p
+
+    def description(self):
+        return dem.Dem(self.z_max, self.nx, [[(int(enable), setting, mask) for enable, setting, mask in row]
+                                             for row in self.perms])
+
+
+def dem_candidates(code):
+    h = code.parity()
+    data = np.flatnonzero(code.column_kinds() == DATA)
+    rounds = np.zeros(code.nb, dtype=int) if code.column_rounds is None else code.column_rounds
+    round_of = np.repeat(rounds, code.z)
+    pairs = []
+    for first, a in enumerate(data):
+        for b in data[first + 1 :]:
+            if round_of[a] == round_of[b] and np.any(h[:, a] & h[:, b]):
+                pairs.append((int(a), int(b)))
+    return h, pairs
+
+
+def draw_dem(code, count, rng):
+    """Random pairs by rejection: a pair is refused when one of its checks already has the most DEM edges or its
+    block-row has no free permutation slots, and the draw starts over when no pair fits before count."""
+    h, candidates = dem_candidates(code)
+    checks = [np.flatnonzero(h[:, a] ^ h[:, b]) for a, b in candidates]
+    free = np.array([len(row) <= SLOT_LIMIT - PERM_SLOTS for row in code.rows])
+    for _ in range(DEM_DRAWS):
+        load = np.zeros(h.shape[0], dtype=int)
+        chosen = []
+        for index in rng.permutation(len(candidates)):
+            rows = checks[index] // code.z
+            if load[checks[index]].max() >= DEM_EDGES_PER_CHECK or not free[rows].all():
+                continue
+            load[checks[index]] += 1
+            chosen.append(candidates[index])
+            if len(chosen) == count:
+                return np.array(chosen, dtype=np.int64)
+    raise RuntimeError(f"{code.name}: no draw of {count} DEM columns in {DEM_DRAWS}")
+
+
+def slot_rows(edges):
+    """(check lane, DEM column) edges of each block-row in DEM column order, as benes.row_cases lists them."""
+    rows = {}
+    for column, column_edges in enumerate(edges):
+        for row, lane in column_edges:
+            rows.setdefault(row, []).append((lane, column))
+    return rows
+
+
+def route_dem(code, edges, z_max=Z_LIMIT):
+    """Two (enable, setting, mask) slots per block-row, a slot enabled when it has an edge."""
+    network = benes.Network(z_max)
+    perms = [[(False, 0, 0), (False, 0, 0)] for _ in range(code.mb)]
+    for row, row_edges in slot_rows(edges).items():
+        for k, pairs in enumerate(benes.split_row(row_edges, z_max)):
+            if pairs:
+                setting, mask = benes.route(network, pairs)
+                assert benes.connects(network, setting, mask, pairs)
+                perms[row][k] = (True, setting, mask)
+    return perms
+
+
+def dem_variant(code, count, rng, z_max=Z_LIMIT):
+    pairs = draw_dem(code, count, rng)
+    factors = rng.uniform(*DEM_RATE_FACTORS, size=count)
+    h = code.parity()
+    edges = []
+    for a, b in pairs:
+        checks = np.flatnonzero(h[:, a] ^ h[:, b])
+        edges.append([(int(c // code.z), int(c % code.z)) for c in checks])
+    supports = np.zeros((len(code.logicals), z_max), dtype=np.uint8)
+    flat = code.support_matrix()
+    supports[:, :count] = flat[:, pairs[:, 0]] ^ flat[:, pairs[:, 1]]
+    variant = DemVariant(code=code, pairs=pairs, factors=factors, edges=edges, perms=route_dem(code, edges, z_max),
+                         supports=supports, z_max=z_max)
+    check_dem(variant)
+    return variant
+
+
+def check_dem(variant):
+    """Edge limits, slot room and routing, and over GF(2) that every DEM column's syndrome and logical effect are
+    those of its two data columns and that the extended code keeps the commutation of the supports."""
+    code, nx = variant.code, variant.nx
+    h_dem = variant.parity()
+    weights = h_dem.sum(axis=0)
+    assert 1 <= weights.min() and weights.max() <= COL_WEIGHT_LIMIT
+    assert h_dem.sum(axis=1).max() <= DEM_EDGES_PER_CHECK
+    assert nx <= variant.z_max and len(set(map(tuple, variant.pairs.tolist()))) == nx
+
+    # a row with DEM edges keeps its circulants below the permutation slot positions
+    network = benes.Network(variant.z_max)
+    connected = np.zeros_like(h_dem)
+    for row, slots in enumerate(variant.perms):
+        if any(enable for enable, _, _ in slots):
+            assert len(code.rows[row]) <= SLOT_LIMIT - PERM_SLOTS
+        for enable, setting, mask in slots:
+            if not enable:
+                continue
+            source = network.permutation(setting)
+            for lane in range(code.z):
+                if mask >> lane & 1:
+                    assert source[lane] < nx
+                    connected[row * code.z + lane, source[lane]] ^= 1
+            assert mask >> code.z == 0
+    assert np.array_equal(connected, h_dem)
+    description = variant.description()
+    assert np.array_equal(description.parity(code.mb, code.z), h_dem.astype(bool))
+    assert description.perms == dem.Dem.from_columns(variant.z_max, variant.edges, rows=code.mb).perms
+
+    combination = GF2(variant.combination())
+    h_base, flat = GF2(code.parity()), GF2(code.support_matrix())
+    assert np.array_equal(GF2(h_dem), h_base @ combination)
+    assert np.array_equal(GF2(variant.supports[:, :nx]), flat @ combination)
+    assert not np.any(variant.supports[:, nx:])
+
+    # the dual stabilizers act on data columns only, so they take zeros on measurement and DEM columns
+    h_ext = np.hstack([code.parity(), h_dem])
+    supports_ext = np.hstack([code.support_matrix(), variant.supports[:, :nx]])
+    assert np.all(code.column_kinds()[: code.dual.shape[1]] == DATA)
+    dual_ext = np.zeros((len(code.dual), h_ext.shape[1]), dtype=np.uint8)
+    dual_ext[:, : code.dual.shape[1]] = code.dual
+    assert not np.any(GF2(h_ext) @ GF2(dual_ext).T)
+    assert not np.any(GF2(dual_ext) @ GF2(supports_ext).T)
+    k = len(code.logicals)
+    assert rank(np.vstack([h_ext, supports_ext])) == rank(h_ext) + k
+
+
+def dem_variants(base=None):
+    """DEM variants of the compared codes, drawn from DEM_SEED in the order of DEM_COUNTS."""
+    if base is None:
+        base = {"bb144": gross_code(), "hgp16": hgp_code()}
+    return {
+        name: dem_variant(base[name], count, np.random.default_rng((DEM_SEED, number)))
+        for number, (name, count) in enumerate(DEM_COUNTS.items())
+    }
 
 
 def sample_errors(code, p_data, p_meas, frames, rng):

@@ -51,6 +51,10 @@ ERASURE_LIMIT = 65535
 ERASED_ERROR = 0.5
 ERASURE_SEED = 400
 
+# DEM variants on the window-mode points, OSD off: the ordinary errors are the window mode's, and the DEM columns
+# (drawn from codes.DEM_SEED, rate a fixed factor times p) take their errors from a generator of their own
+DEM_ERROR_SEED = 500
+
 
 def priors(code, p, p_meas, prior_max, fixed):
     """Prior table in units, the largest prior being prior_max; the fixed table rounds."""
@@ -59,6 +63,14 @@ def priors(code, p, p_meas, prior_max, fixed):
     table = np.where(code.kinds[:, None] == codes.MEASUREMENT, units[1], units[0])
     table = np.broadcast_to(table, (code.nb, code.z))
     return np.round(table).astype(np.int64) if fixed else table.astype(np.float64)
+
+
+def dem_priors(variant, p, p_meas, prior_max, fixed):
+    """DEM priors in the units of priors(), from the rates of the DEM columns."""
+    llr = np.log((1 - np.array([p, p_meas])) / np.array([p, p_meas]))
+    rates = variant.rates(p)
+    units = np.log((1 - rates) / rates) * prior_max / llr.max()
+    return np.round(units).astype(np.int64) if fixed else units.astype(np.float64)
 
 
 def run(code, p, frames, seed, prior_max=14, norm=12, depth=decoder.PIPE_DEPTH, cap=32, threshold=16, models=(True, False)):
@@ -151,6 +163,35 @@ def run_erasure(code, p, frames, seed, erasure_seed, threshold, cap=32):
     return out
 
 
+def run_dem(variant, p, frames, seed, dem_seed, threshold, cap=32):
+    """The window-mode patterns with DEM errors added, decoded with the DEM columns and with the base code alone
+    (a DEM error then shows as the syndrome and logical effect of its two data columns), in both formats."""
+    code = variant.code
+    rng = np.random.default_rng(seed)
+    p_meas = p * MEASUREMENT_RATIO
+    errors = codes.sample_errors(code, p, p_meas, frames, rng)
+    dem_errors = (np.random.default_rng(dem_seed).random((frames, variant.nx)) < variant.rates(p)).astype(np.uint8)
+    syndromes = (code.syndrome(errors) ^ variant.syndrome(dem_errors)).reshape(frames, code.mb, code.z)
+    actual = (code.logical_flips(errors) ^ variant.logical_flips(dem_errors)) @ (1 << np.arange(len(code.logicals)))
+    description = variant.description()
+    supports = variant.supports[:, : variant.nx]
+
+    out = {"dem_frames": int(dem_errors.any(axis=1).sum()), "dem_errors": int(dem_errors.sum())}
+    for fixed in (True, False):
+        table = priors(code, p, p_meas, PRIOR_MAX, fixed)
+        for aware in (True, False):
+            extra = {}
+            if aware:
+                extra = {"dem": description, "dem_priors": dem_priors(variant, p, p_meas, PRIOR_MAX, fixed),
+                         "dem_supports": supports}
+            result = decoder.decode(code.rows, code.nb, code.z, table, syndromes, code.logicals, NORM, cap,
+                                    fixed=fixed, **extra)
+            entry = outcome(result, actual, threshold)
+            entry.pop("decision")
+            out[fixed, aware] = entry
+    return out
+
+
 def run_sliding(code, p, frames, seed, commit_rounds, k, threshold, one_window=None, cap=32):
     """Attempts of k + 1 windows, fixed and float with the same schedule, and the fixed decoder on the
     whole attempt as one window when one_window is given."""
@@ -192,6 +233,7 @@ def outcome(result, actual, threshold):
 
 
 _CODES = {}
+_VARIANTS = {}
 
 
 def load_codes():
@@ -201,9 +243,19 @@ def load_codes():
             _CODES[f"toric4x6_r{rounds}"] = codes.toric_window(rounds, 4, 6)
 
 
+def load_variants():
+    load_codes()
+    if not _VARIANTS:
+        _VARIANTS.update(codes.dem_variants(_CODES))
+
+
 def point(task):
     """One comparison point, run in a worker process."""
     load_codes()
+    if task[0] == "dem":
+        load_variants()
+        _, name, p, frames, seed, dem_seed, threshold = task
+        return run_dem(_VARIANTS[name], p, frames, seed, dem_seed, threshold)
     if task[0] == "osd":
         _, name, p, frames, seed, threshold = task
         return run_osd(_CODES[name], p, frames, seed, threshold)
@@ -246,8 +298,8 @@ def main():
     parser.add_argument("--sliding-frames", type=int, default=SLIDING_FRAMES, help="attempts per sliding rate")
     parser.add_argument("--extra", action="store_true", help="also report the two-round window code")
     parser.add_argument("--jobs", type=int, default=2, help="worker processes")
-    parser.add_argument("--modes", default="window,sliding,osd,erasure",
-                        help="window, sliding, osd and erasure, comma-separated")
+    parser.add_argument("--modes", default="window,sliding,osd,erasure,dem",
+                        help="window, sliding, osd, erasure and dem, comma-separated")
     args = parser.parse_args()
     modes = set(args.modes.split(","))
     frames = 2000 if args.quick else args.frames
@@ -299,6 +351,14 @@ def main():
         for name, rate_list, threshold in PLAN
         for index, p in enumerate(rate_list)
     ]
+    # the window-mode seeds for the ordinary errors, and a second seed per point for the DEM columns
+    dem_tasks = [
+        ("dem", name, p, frames, (args.seed, index), (args.seed, DEM_ERROR_SEED + index), threshold)
+        for name, rate_list, threshold in PLAN
+        for index, p in enumerate(rate_list)
+    ]
+    if "dem" not in modes:
+        dem_tasks = []
     if "osd" not in modes:
         osd_tasks = []
     if "erasure" not in modes:
@@ -307,9 +367,12 @@ def main():
         main_tasks, sweep_tasks, depth_tasks = [], [], []
     if "sliding" not in modes:
         sliding_tasks, one_window_tasks = [], []
-    tasks = erasure_tasks + osd_tasks + sliding_tasks + one_window_tasks + main_tasks + sweep_tasks + depth_tasks
+    tasks = dem_tasks + erasure_tasks + osd_tasks + sliding_tasks + one_window_tasks + main_tasks + sweep_tasks
+    tasks += depth_tasks
     with multiprocessing.Pool(args.jobs) as pool:
         results = pool.map(point, tasks, chunksize=1)
+    dem_out = results[: len(dem_tasks)]
+    results = results[len(dem_tasks) :]
     erasure_out = results[: len(erasure_tasks)]
     results = results[len(erasure_tasks) :]
     osd_out = results[: len(osd_tasks)]
@@ -425,6 +488,44 @@ def main():
                  "Iteration zero counts the frames decided there.", ""]
         text += table(("code", "p", "format", "accepted ignored", "accepted flags", "failure ignored",
                        "failure flags", "iteration zero ignored", "iteration zero flags"), effect)
+
+    # DEM columns, gated fixed against float with the DEM columns decoded
+    rows, effect = [], []
+    for task, out in zip(dem_tasks, dem_out):
+        _, name, p, _, seed, dem_seed, threshold = task
+        fixed_accept, fixed_lfr = rates(out[True, True])
+        float_accept, float_lfr = rates(out[False, True])
+        d_accept = relative(fixed_accept, float_accept)
+        d_lfr = relative(fixed_lfr, float_lfr)
+        for label, value in (("acceptance", d_accept), ("logical failure", d_lfr)):
+            if abs(value) > TOLERANCE:
+                misses.append(f"{name} DEM p={p}: {label} differs by {value:+.1%}")
+        rows.append((name, p, f"{seed} {dem_seed}", out["dem_frames"], out["dem_errors"], fixed_accept, float_accept,
+                     f"{d_accept:+.1%}", f"{fixed_lfr:.2e} ({out[True, True]['failed']})",
+                     f"{float_lfr:.2e} ({out[False, True]['failed']})", f"{d_lfr:+.1%}"))
+        for fixed, label in ((True, "fixed"), (False, "float")):
+            aware, ignorant = out[fixed, True], out[fixed, False]
+            aware_accept, aware_lfr = rates(aware)
+            ignorant_accept, ignorant_lfr = rates(ignorant)
+            effect.append((name, p, label, ignorant_accept, aware_accept, f"{ignorant_lfr:.2e} ({ignorant['failed']})",
+                           f"{aware_lfr:.2e} ({aware['failed']})", ignorant["converged"], aware["converged"]))
+    if dem_tasks:
+        counts = ", ".join(f"{name} {count}" for name, count in codes.DEM_COUNTS.items())
+        low, high = codes.DEM_RATE_FACTORS
+        text += ["Detector-error-model columns, fixed point against floating point", "-" * 64, "",
+                 f"The window-mode patterns ({frames} per rate) with DEM errors added. Each DEM column is the sum of two "
+                 f"data columns that share a check, with at most {codes.DEM_EDGES_PER_CHECK} DEM edges per check "
+                 f"({counts} columns, seed {codes.DEM_SEED}), and is in error at its own rate, a factor drawn "
+                 f"uniformly from {low} to {high} times p. Its prior comes from that rate on the scale of the data "
+                 "priors. OSD is off, threshold and normalization as in the window mode. The seeds column gives the "
+                 "generator seed of the ordinary errors (the window mode's) and that of the DEM errors. Gated like "
+                 "the window mode.", ""]
+        text += table(("code", "p", "seeds", "DEM frames", "DEM errors", "accepted fixed", "accepted float",
+                       "difference", "failure fixed", "failure float", "difference"), rows)
+        text += ["DEM columns decoded against DEM columns ignored", "-" * 47, "",
+                 "The same patterns decoded on the base code alone with its own priors, reported, not gated.", ""]
+        text += table(("code", "p", "format", "accepted ignored", "accepted DEM", "failure ignored", "failure DEM",
+                       "converged ignored", "converged DEM"), effect)
 
     # sliding-window mode, gated
     rows = []
