@@ -74,6 +74,19 @@ package imb_pkg;
   localparam int unsigned ERASED_HIST_BINS = 16;
   localparam int unsigned ERASED_BIN_SHIFT_W = 3;
 
+  // detector-error-model columns: the DEM word is table row and posterior column NB_MAX, and its lanes reach
+  // the checks through a Benes network of BENES_N lanes in the last PERM_SLOTS slot positions of each row
+  localparam int unsigned NX_W = Z_W;
+  localparam int unsigned DEM_COL = NB_MAX;
+  localparam int unsigned PERM_SLOTS = 2;
+  localparam int unsigned PERM_FIRST_SLOT = SLOTS - PERM_SLOTS;
+  localparam int unsigned BENES_LOG = (Z_MAX > 1) ? $clog2(Z_MAX) : 1;
+  localparam int unsigned BENES_N = 1 << BENES_LOG;
+  localparam int unsigned BENES_STAGES = 2 * BENES_LOG - 1;
+  localparam int unsigned PERM_SETTING_W = BENES_STAGES * BENES_N / 2;
+  localparam int unsigned PERM_SETTING_WORDS = (PERM_SETTING_W + 31) / 32;
+  localparam int unsigned DEM_EDGE_COUNT_W = $clog2(COL_WEIGHT_MAX + 1);
+
   // number formats
   localparam int unsigned POST_W = 8;
   localparam int unsigned LLR_W = 8;
@@ -126,12 +139,18 @@ package imb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OSD = 14'h011C;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OSD_LIMITS = 14'h0120;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_ERASURE = 14'h0124;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_DEM = 14'h012C;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_DEM_SOURCE = 14'h0130;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_DEM_COMMIT_MASK = 14'h0134;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_PERM_BASE = 14'h0800;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_LLR_DEM = 14'h1800;
+  localparam logic [APB_ADDR_W-1:0] REG_CFG_SUPPORT_DEM = 14'h3000;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_ERASURE_SOURCE_BASE = 14'h0180;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_OUTCOME_MAP = 14'h0140;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SLOT_BASE = 14'h0200;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_LLR_BASE = 14'h1000;
   localparam logic [APB_ADDR_W-1:0] REG_CFG_SUPPORT_BASE = 14'h2000;
-  localparam logic [31:0] ID_VALUE = 32'h494D_4204;
+  localparam logic [31:0] ID_VALUE = 32'h494D_4205;
   localparam int unsigned STAT_COUNTERS = 6;
   localparam int unsigned HIST_BINS = 16;
 
@@ -222,6 +241,35 @@ package imb_pkg;
     erasure_source_t [NB_MAX-1:0] source;
   } erasure_cfg_t;
 
+  // permutation slot position k of a block-row: check lane mask and network setting; its enable is a bank field
+  typedef struct packed {
+    lane_mask_t mask;
+    logic [PERM_SETTING_W-1:0] setting;
+  } perm_slot_t;
+
+  typedef perm_slot_t [PERM_SLOTS-1:0] row_perm_t;
+  typedef row_perm_t [MB_MAX-1:0] bank_perm_t;
+  typedef bank_perm_t [BANKS-1:0] bank_perm_array_t;
+
+  // DEM fields of a bank that travel with it; the settings and masks stay in the code store
+  typedef struct packed {
+    logic [NX_W-1:0] nx;
+    erasure_source_t source;
+    lane_mask_t commit_mask;
+    logic [MB_MAX-1:0][PERM_SLOTS-1:0] perm_enable;
+  } dem_cfg_t;
+
+  // column view: the checks of each DEM column in block-rows below MB, derived by the commit check
+  typedef struct packed {
+    logic valid;
+    logic [ROW_W-1:0] row;
+    logic [LANE_W-1:0] lane;
+  } dem_edge_t;
+
+  typedef dem_edge_t [COL_WEIGHT_MAX-1:0] dem_column_view_t;
+  typedef dem_column_view_t [Z_MAX-1:0] bank_view_t;
+  typedef bank_view_t [BANKS-1:0] bank_view_array_t;
+
   // flag words of one window buffer, word t*FB + f from flag beat f of window round t
   typedef lane_mask_t [FW_MAX-1:0] flag_words_t;
 
@@ -230,6 +278,7 @@ package imb_pkg;
     sliding_cfg_t sliding;
     osd_cfg_t osd;
     erasure_cfg_t erasure;
+    dem_cfg_t dem;
     row_slots_t [MB_MAX-1:0] rows;
     logic [NORM_W-1:0] norm;
     logic [ITER_W-1:0] iter_cap;
@@ -243,7 +292,7 @@ package imb_pkg;
   typedef bank_cfg_t [BANKS-1:0] bank_cfg_array_t;
 
   // commit validation failures, one bit per rule
-  localparam int unsigned CERR_W = 11;
+  localparam int unsigned CERR_W = 14;
   localparam int unsigned CERR_GEOMETRY = 0;
   localparam int unsigned CERR_FRAMING = 1;
   localparam int unsigned CERR_SLOT_COL = 2;
@@ -255,6 +304,9 @@ package imb_pkg;
   localparam int unsigned CERR_SLIDING = 8;
   localparam int unsigned CERR_OSD = 9;
   localparam int unsigned CERR_ERASURE = 10;
+  localparam int unsigned CERR_DEM_CONNECT = 11;
+  localparam int unsigned CERR_DEM_WEIGHT = 12;
+  localparam int unsigned CERR_DEM_SLIDING = 13;
 
   // apb to code store
   typedef struct packed {
@@ -378,6 +430,8 @@ package imb_pkg;
     logic [Z_W-1:0] z;
     logic [LOGICAL_CNT_W-1:0] logicals;
     logic [NB_MAX-1:0] col_mask;
+    logic dem;
+    lane_mask_t dem_mask;
   } conf_start_t;
 
   typedef struct packed {
@@ -468,6 +522,8 @@ package imb_pkg;
     logic [OSD_K_W-1:0] k;
     logic [OSD_ORDER_W-1:0] order;
     logic [NB_MAX-1:0] col_mask;
+    logic dem;
+    lane_mask_t dem_mask;
   } osd_start_t;
 
   typedef struct packed {

@@ -50,6 +50,8 @@ module imb_top
   logic                                               store_active_bank;
   logic                                               store_configured;
   logic             [        BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
+  bank_perm_array_t                                   store_perm;
+  bank_view_array_t                                   store_view;
   table_req_t                                         core_store_llr_req;
   logic             [    LLR_ROW_W-1:0]               store_core_llr_rdata;
   table_req_t                                         conf_store_support_req;
@@ -88,6 +90,7 @@ module imb_top
   row_slots_t       [       MB_MAX-1:0]               core_osd_rows;
   window_syndrome_t                                   core_osd_residual;
   lane_mask_t                                         core_osd_lane_valid;
+  lane_mask_t                                         core_osd_dem_active;
   logic             [        COL_W-1:0]               osd_core_post_col;
   osd_result_t                                        osd_core_result;
   window_syndrome_t                                   osd_core_patch;
@@ -133,6 +136,8 @@ module imb_top
       .store_active_bank_o       (store_active_bank),
       .store_configured_o        (store_configured),
       .store_job_cycles_o        (store_job_cycles),
+      .store_perm_o              (store_perm),
+      .store_view_o              (store_view),
       .ingest_store_bind_i       (ingest_store_bind),
       .decision_store_release_i  (decision_store_release),
       .core_store_llr_req_i      (core_store_llr_req),
@@ -176,6 +181,7 @@ module imb_top
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
       .store_cfg_i                (store_cfg),
+      .store_perm_i               (store_perm),
       .ingest_core_desc_i         (ingest_core_desc),
       .ingest_core_desc_valid_i   (ingest_core_desc_valid),
       .core_ingest_desc_ready_o   (core_ingest_desc_ready),
@@ -196,6 +202,7 @@ module imb_top
       .core_osd_rows_o            (core_osd_rows),
       .core_osd_residual_o        (core_osd_residual),
       .core_osd_lane_valid_o      (core_osd_lane_valid),
+      .core_osd_dem_active_o      (core_osd_dem_active),
       .osd_core_post_col_i        (osd_core_post_col),
       .osd_core_result_i          (osd_core_result),
       .osd_core_patch_i           (osd_core_patch),
@@ -234,6 +241,8 @@ module imb_top
       .core_osd_tap_col_i       (conf_core_post_col),
       .core_osd_tap_word_i      (core_conf_post_word),
       .core_osd_lane_valid_i    (core_osd_lane_valid),
+      .core_osd_dem_active_i    (core_osd_dem_active),
+      .store_osd_view_i         (store_view),
       .osd_post_col_o           (osd_core_post_col),
       .post_osd_word_i          (core_conf_post_word),
       .osd_store_support_req_o  (osd_store_support_req),
