@@ -36,8 +36,9 @@ lint:
 	slang --quiet -f rtl/imb_layout.f --top imb_top
 	slang --quiet -f $(SMALL_F) --top imb_top
 
-# the register header must build cleanly and agree with the OSD and erasure fields of the register map, and the
-# permutation slot router must connect exactly what the model's network says
+# the register header must build cleanly and agree with the OSD and erasure fields of the register map, the
+# permutation slot router must connect exactly what the model's network says, and the network's unit test cases
+# must be those the model writes
 header:
 	mkdir -p $(BUILD)
 	$(CC) -std=c11 -Wall -Wextra -pedantic -Werror -o $(BUILD)/imb_regs_check sw/imb_regs_check.c
@@ -46,6 +47,7 @@ header:
 	$(PYTHON) -B dv/model/benes.py --write $(BUILD)/dem_route_cases.txt
 	$(BUILD)/imb_dem_route_test $(BUILD)/dem_route_cases.txt > $(BUILD)/dem_route_results.txt
 	$(PYTHON) -B dv/model/benes.py --check $(BUILD)/dem_route_cases.txt $(BUILD)/dem_route_results.txt
+	$(PYTHON) -B dv/unit/benes/benes_cases.py --check
 
 # structural check of the full build
 elab:

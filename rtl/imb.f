@@ -2,6 +2,7 @@ rtl/imb_pkg.sv
 rtl/imb_ram_1p.sv
 rtl/imb_fifo.sv
 rtl/imb_shifter.sv
+rtl/imb_benes.sv
 rtl/imb_shifter_net.sv
 rtl/imb_posterior.sv
 rtl/imb_check_state.sv

@@ -189,16 +189,21 @@ module tb_shifter;
   delta_word_t [SLOTS-1:0]              net_inv_delta_out;
 
   imb_shifter_net u_net (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .z_i           (net_z),
-      .fwd_valid_s1_i(net_fwd_valid),
-      .fwd_word_s1_i (net_fwd_word),
-      .fwd_shift_s1_i(net_fwd_shift),
-      .fwd_word_s2_o (net_fwd_word_s2),
-      .inv_delta_s4_i(net_inv_delta),
-      .inv_shift_s4_i(net_inv_shift),
-      .inv_delta_s4_o(net_inv_delta_out)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .z_i             (net_z),
+      .fwd_valid_s1_i  (net_fwd_valid),
+      .fwd_word_s1_i   (net_fwd_word),
+      .fwd_shift_s1_i  (net_fwd_shift),
+      .fwd_word_s2_o   (net_fwd_word_s2),
+      .inv_delta_s4_i  (net_inv_delta),
+      .inv_shift_s4_i  (net_inv_shift),
+      .inv_delta_s4_o  (net_inv_delta_out),
+      .fwd_perm_s1_i   ('0),
+      .fwd_setting_s1_i('0),
+      .inv_perm_s4_i   ('0),
+      .inv_setting_s4_i('0),
+      .inv_active_s4_i ('0)
   );
 
   // network with the controls of the core
@@ -263,7 +268,12 @@ module tb_shifter;
       .inv_shift_s4_i  (row_shift_s4_q),
       .inv_wrap_s4_i   (row_wrap_s4_q),
       .inv_lane_valid_i(job_lanes_q),
-      .inv_delta_s4_o  (given_delta_out)
+      .inv_delta_s4_o  (given_delta_out),
+      .fwd_perm_s1_i   ('0),
+      .fwd_setting_s1_i('0),
+      .inv_perm_s4_i   ('0),
+      .inv_setting_s4_i('0),
+      .inv_active_s4_i ('0)
   );
 
   bind imb_shifter_net imb_shifter_net_sva u_shifter_net_sva (.*);
