@@ -18,8 +18,15 @@ module imb_commit_check
     // nor are the erasure prior and limit
     input  erasure_cfg_t                     store_check_erasure_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  dem_cfg_t                         store_check_dem_i,
+    input  bank_perm_t                       store_check_perm_i,
     output logic                             check_store_done_o,
-    output logic         [      ERROR_W-1:0] check_store_error_o
+    output logic         [      ERROR_W-1:0] check_store_error_o,
+
+    // column view of the checked bank, one edge per DEM column and cycle
+    output logic      [Z_MAX-1:0]                       check_store_view_write_o,
+    output logic      [Z_MAX-1:0][DEM_EDGE_COUNT_W-1:0] check_store_view_index_o,
+    output dem_edge_t [Z_MAX-1:0]                       check_store_view_edge_o
 );
 
   localparam int unsigned COLS = 1 << COL_W;
@@ -27,7 +34,11 @@ module imb_commit_check
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
   localparam int unsigned WEIGHT_SUM_W =
       (WEIGHT_W > SLOT_COUNT_W) ? WEIGHT_W + 1 : SLOT_COUNT_W + 1;
-  localparam int unsigned STEP_W = $clog2(MB_MAX + 1);
+  localparam int unsigned STEP_W = $clog2(2 * MB_MAX + 2);
+  localparam int unsigned PERM_STEPS = MB_MAX * PERM_SLOTS;
+  localparam logic [STEP_W-1:0] WALK_LAST = STEP_W'(MB_MAX);
+  localparam logic [STEP_W-1:0] DEM_WALK_LAST = STEP_W'(PERM_STEPS + 1);
+  localparam logic [DEM_EDGE_COUNT_W-1:0] EDGE_COUNT_SAT = '1;
   localparam int unsigned FRAMING_W = 2 * MB_W;
   localparam int unsigned FLAG_WORDS_W = MB_W + FB_W;
   localparam logic [WEIGHT_W-1:0] WEIGHT_SAT = '1;
@@ -38,48 +49,84 @@ module imb_commit_check
     CHECK_DECIDE
   } check_state_e;
 
-  check_state_e                                  state_q;
-  logic         [      STEP_W-1:0]               step_q;
-  row_slots_t                                    row_q;
-  row_slots_t                                    row_selected;
-  logic                                          row_valid_q;
-  logic                                          row_active_q;
-  logic                                          row_commit_q;
-  logic                                          slot_col_error_q;
-  logic                                          slot_dup_error_q;
-  logic                                          shift_error_q;
-  logic                                          commit_mask_error_q;
-  logic         [FLAG_WORDS_W-1:0]               flag_words_q;
-  logic                                          erasure_on_q;
-  logic                                          erasure_error_q;
-  logic         [        COLS-1:0][WEIGHT_W-1:0] weight_q;
-  logic                                          done_q;
-  logic         [     ERROR_W-1:0]               error_q;
+  check_state_e                                            state_q;
+  logic         [        STEP_W-1:0]                       step_q;
+  row_slots_t                                              row_q;
+  row_slots_t                                              row_selected;
+  logic                                                    row_valid_q;
+  logic                                                    row_active_q;
+  logic                                                    row_commit_q;
+  logic                                                    slot_col_error_q;
+  logic                                                    slot_dup_error_q;
+  logic                                                    shift_error_q;
+  logic                                                    commit_mask_error_q;
+  logic         [  FLAG_WORDS_W-1:0]                       flag_words_q;
+  logic                                                    erasure_on_q;
+  logic                                                    erasure_error_q;
+  logic         [          COLS-1:0][        WEIGHT_W-1:0] weight_q;
+  logic                                                    done_q;
+  logic         [       ERROR_W-1:0]                       error_q;
 
-  logic                                          walk_last;
-  logic                                          row_load;
-  logic                                          row_col_error;
-  logic                                          row_dup_error;
-  logic                                          row_shift_error;
-  logic                                          row_mask_error;
-  logic         [        COLS-1:0][WEIGHT_W-1:0] weight_d;
-  logic                                          weight_error;
-  logic                                          geometry_error;
-  logic                                          framing_error;
-  logic                                          iter_cap_error;
-  logic                                          decode_error;
-  logic                                          sliding_error;
-  logic                                          osd_error;
-  logic                                          source_error;
-  logic         [     ERROR_W-1:0]               error_d;
-  logic         [   FRAMING_W-1:0]               framing_beats;
-  logic         [   FRAMING_W-1:0]               commit_beats;
-  logic         [        COLS-1:0]               commit_mask;
-  geometry_t                                     geometry;
+  // DEM walk: slot select, inverse network, edge append
+  logic                                                    dem_on_q;
+  logic                                                    perm_load;
+  perm_slot_t                                              perm_selected;
+  logic                                                    perm_enable_selected;
+  logic         [         Z_MAX-1:0]                       lanes_below_z;
+  logic                                                    perm_valid_q;
+  logic         [PERM_SETTING_W-1:0]                       perm_setting_q;
+  logic         [         Z_MAX-1:0]                       perm_lanes_q;
+  logic                                                    perm_high_q;
+  logic         [         ROW_W-1:0]                       perm_row_q;
+  logic                                                    perm_second_q;
+  logic                                                    perm_commit_q;
+  logic         [         Z_MAX-1:0][            LANE_W:0] net_data_in;
+  logic         [         Z_MAX-1:0][            LANE_W:0] net_data_out;
+  logic                                                    edge_valid_q;
+  logic         [         Z_MAX-1:0]                       edge_connected_q;
+  logic         [         Z_MAX-1:0][          LANE_W-1:0] edge_lane_q;
+  logic                                                    edge_high_q;
+  logic         [         ROW_W-1:0]                       edge_row_q;
+  logic                                                    edge_second_q;
+  logic                                                    edge_commit_q;
+  logic         [         Z_MAX-1:0]                       pair_connected_q;
+  logic         [         Z_MAX-1:0][          LANE_W-1:0] pair_lane_q;
+  logic         [         Z_MAX-1:0][DEM_EDGE_COUNT_W-1:0] edge_count_q;
+  logic         [         Z_MAX-1:0]                       column_beyond_nx;
+  logic         [         Z_MAX-1:0]                       column_pair;
+  logic         [         Z_MAX-1:0]                       column_uncommitted;
+  logic                                                    dem_connect_error_q;
+  logic                                                    dem_pair_error_q;
+  logic                                                    dem_sliding_error_q;
+  logic                                                    dem_weight_error;
+  logic                                                    dem_source_error;
+  logic                                                    check_clear;
+
+  logic                                                    walk_last;
+  logic                                                    row_load;
+  logic                                                    row_col_error;
+  logic                                                    row_dup_error;
+  logic                                                    row_shift_error;
+  logic                                                    row_mask_error;
+  logic         [          COLS-1:0][        WEIGHT_W-1:0] weight_d;
+  logic                                                    weight_error;
+  logic                                                    geometry_error;
+  logic                                                    framing_error;
+  logic                                                    iter_cap_error;
+  logic                                                    decode_error;
+  logic                                                    sliding_error;
+  logic                                                    osd_error;
+  logic                                                    source_error;
+  logic         [       ERROR_W-1:0]                       error_d;
+  logic         [     FRAMING_W-1:0]                       framing_beats;
+  logic         [     FRAMING_W-1:0]                       commit_beats;
+  logic         [          COLS-1:0]                       commit_mask;
+  geometry_t                                               geometry;
 
   assign geometry    = store_check_geometry_i;
   assign commit_mask = COLS'(store_check_sliding_i.commit_mask);
-  assign walk_last   = (step_q == STEP_W'(MB_MAX));
+  assign walk_last   = (step_q == (dem_on_q ? DEM_WALK_LAST : WALK_LAST));
+  assign check_clear = store_check_start_i && (state_q == CHECK_IDLE);
   assign row_load    = (state_q == CHECK_WALK) && (step_q < STEP_W'(MB_MAX));
 
   // walk state
@@ -111,12 +158,18 @@ module imb_commit_check
     end
   end
 
-  // one block-row per cycle
+  // One block-row per cycle. An enabled permutation position is never a circulant slot, so the
+  // slot rules skip it whatever NX holds.
   always_comb begin
     row_selected = '0;
     for (int row = 0; row < MB_MAX; row++) begin
       if (int'(step_q) == row) begin
         row_selected = store_check_rows_i[row];
+        for (int slot = 0; slot < PERM_SLOTS; slot++) begin
+          if (store_check_dem_i.perm_enable[row][slot]) begin
+            row_selected[PERM_FIRST_SLOT+slot].valid = 1'b0;
+          end
+        end
       end
     end
   end
@@ -188,7 +241,7 @@ module imb_commit_check
       slot_dup_error_q <= 1'b0;
       shift_error_q <= 1'b0;
       weight_q <= '0;
-    end else if (store_check_start_i && (state_q == CHECK_IDLE)) begin
+    end else if (check_clear) begin
       slot_col_error_q <= 1'b0;
       slot_dup_error_q <= 1'b0;
       shift_error_q <= 1'b0;
@@ -206,7 +259,7 @@ module imb_commit_check
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       commit_mask_error_q <= 1'b0;
-    end else if (store_check_start_i && (state_q == CHECK_IDLE)) begin
+    end else if (check_clear) begin
       commit_mask_error_q <= 1'b0;
     end else if (row_valid_q && row_commit_q) begin
       commit_mask_error_q <= commit_mask_error_q | row_mask_error;
@@ -234,13 +287,189 @@ module imb_commit_check
         source_error = 1'b1;
       end
     end
+    if (dem_source_error) begin
+      source_error = 1'b1;
+    end
   end
+
+  assign dem_source_error = dem_on_q && store_check_dem_i.source.enable
+                            && (FLAG_WORDS_W'(store_check_dem_i.source.word) >= flag_words_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       erasure_error_q <= 1'b0;
     end else if ((state_q == CHECK_WALK) && walk_last) begin
       erasure_error_q <= erasure_on_q && ((flag_words_q > FLAG_WORDS_W'(FW_MAX)) || source_error);
+    end
+  end
+
+  // DEM walk, one permutation slot per cycle in slot order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dem_on_q <= 1'b0;
+    end else if (check_clear) begin
+      dem_on_q <= (store_check_dem_i.nx != '0);
+    end
+  end
+
+  assign perm_load = (state_q == CHECK_WALK) && dem_on_q && (step_q < STEP_W'(PERM_STEPS));
+
+  always_comb begin
+    perm_selected = '0;
+    perm_enable_selected = 1'b0;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < PERM_SLOTS; slot++) begin
+        if (int'(step_q) == PERM_SLOTS * row + slot) begin
+          perm_selected = store_check_perm_i[row][slot];
+          perm_enable_selected = store_check_dem_i.perm_enable[row][slot]
+                                 && (MB_W'(row) < geometry.mb);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      lanes_below_z[lane] = (Z_W'(lane) < geometry.z);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perm_valid_q <= 1'b0;
+    end else begin
+      perm_valid_q <= perm_load;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perm_setting_q <= '0;
+      perm_lanes_q <= '0;
+      perm_high_q <= 1'b0;
+      perm_row_q <= '0;
+      perm_second_q <= 1'b0;
+      perm_commit_q <= 1'b0;
+    end else if (perm_load) begin
+      perm_setting_q <= perm_selected.setting;
+      perm_lanes_q <= {Z_MAX{perm_enable_selected}} & perm_selected.mask & lanes_below_z;
+      perm_high_q <= perm_enable_selected && ((perm_selected.mask & ~lanes_below_z) != '0);
+      perm_row_q <= ROW_W'(step_q >> 1);
+      perm_second_q <= step_q[0];
+      perm_commit_q <= (FRAMING_W'(step_q >> 1) < commit_beats);
+    end
+  end
+
+  // Check lane i enters the inverse network with its index and connection, so output lane j
+  // names the check lane of DEM column j.
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      net_data_in[lane] = {LANE_W'(lane), perm_lanes_q[lane]};
+    end
+  end
+
+  imb_benes #(
+      .INVERSE(1'b1),
+      .WIDTH  (LANE_W + 1)
+  ) u_edge_net (
+      .setting_i(perm_setting_q),
+      .data_i   (net_data_in),
+      .data_o   (net_data_out)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_valid_q <= 1'b0;
+    end else begin
+      edge_valid_q <= perm_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_connected_q <= '0;
+      edge_lane_q <= '0;
+      edge_high_q <= 1'b0;
+      edge_row_q <= '0;
+      edge_second_q <= 1'b0;
+      edge_commit_q <= 1'b0;
+    end else if (perm_valid_q) begin
+      for (int column = 0; column < Z_MAX; column++) begin
+        edge_connected_q[column] <= net_data_out[column][0];
+        edge_lane_q[column] <= net_data_out[column][LANE_W:1];
+      end
+      edge_high_q <= perm_high_q;
+      edge_row_q <= perm_row_q;
+      edge_second_q <= perm_second_q;
+      edge_commit_q <= perm_commit_q;
+    end
+  end
+
+  // edge rules per DEM column
+  always_comb begin
+    for (int column = 0; column < Z_MAX; column++) begin
+      column_beyond_nx[column] = edge_connected_q[column]
+                                 && (NX_W'(column) >= store_check_dem_i.nx);
+      column_pair[column] = edge_second_q && edge_connected_q[column] && pair_connected_q[column]
+                            && (pair_lane_q[column] == edge_lane_q[column]);
+      column_uncommitted[column] = edge_commit_q && edge_connected_q[column]
+                                   && (NX_W'(column) < store_check_dem_i.nx)
+                                   && !store_check_dem_i.commit_mask[column];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_connected_q <= '0;
+      pair_lane_q <= '0;
+    end else if (edge_valid_q && !edge_second_q) begin
+      pair_connected_q <= edge_connected_q;
+      pair_lane_q <= edge_lane_q;
+    end
+  end
+
+  for (genvar column = 0; column < Z_MAX; column++) begin : g_edge_count
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        edge_count_q[column] <= '0;
+      end else if (check_clear) begin
+        edge_count_q[column] <= '0;
+      end else if (edge_valid_q && edge_connected_q[column]
+                   && (edge_count_q[column] != EDGE_COUNT_SAT)) begin
+        edge_count_q[column] <= edge_count_q[column] + DEM_EDGE_COUNT_W'(1);
+      end
+    end
+
+    assign check_store_view_write_o[column] = edge_valid_q && edge_connected_q[column]
+        && (edge_count_q[column] < DEM_EDGE_COUNT_W'(COL_WEIGHT_MAX));
+    assign check_store_view_index_o[column] = edge_count_q[column];
+    assign check_store_view_edge_o[column].valid = 1'b1;
+    assign check_store_view_edge_o[column].row = edge_row_q;
+    assign check_store_view_edge_o[column].lane = edge_lane_q[column];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dem_connect_error_q <= 1'b0;
+      dem_pair_error_q <= 1'b0;
+      dem_sliding_error_q <= 1'b0;
+    end else if (check_clear) begin
+      dem_connect_error_q <= 1'b0;
+      dem_pair_error_q <= 1'b0;
+      dem_sliding_error_q <= 1'b0;
+    end else if (edge_valid_q) begin
+      dem_connect_error_q <= dem_connect_error_q || edge_high_q || (column_beyond_nx != '0);
+      dem_pair_error_q <= dem_pair_error_q || (column_pair != '0);
+      dem_sliding_error_q <= dem_sliding_error_q || (column_uncommitted != '0);
+    end
+  end
+
+  always_comb begin
+    dem_weight_error = 1'b0;
+    for (int column = 0; column < Z_MAX; column++) begin
+      if (edge_count_q[column] > DEM_EDGE_COUNT_W'(COL_WEIGHT_MAX)) begin
+        dem_weight_error = 1'b1;
+      end
     end
   end
 
@@ -289,6 +518,10 @@ module imb_commit_check
     error_d[CERR_SLIDING] = sliding_error;
     error_d[CERR_OSD] = osd_error;
     error_d[CERR_ERASURE] = erasure_error_q;
+    error_d[CERR_DEM_CONNECT] = dem_on_q
+                                && ((int'(store_check_dem_i.nx) > int'(Z_MAX)) || dem_connect_error_q);
+    error_d[CERR_DEM_WEIGHT] = dem_on_q && (dem_pair_error_q || dem_weight_error);
+    error_d[CERR_DEM_SLIDING] = dem_on_q && store_check_sliding_i.enable && dem_sliding_error_q;
   end
 
   // verdict

@@ -24,7 +24,10 @@ module imb_store_access
     input  logic            [    LLR_ROW_W-1:0] llr_access_rdata_i,
     output support_access_t                     access_support_req_o,
     input  logic                                support_access_grant_i,
-    input  logic            [SUPPORT_ROW_W-1:0] support_access_rdata_i
+    input  logic            [SUPPORT_ROW_W-1:0] support_access_rdata_i,
+
+    // a DEM word has been written since reset
+    output logic access_tables_dem_written_o
 );
 
   localparam int unsigned LLR_LANES_PER_WORD = APB_DATA_W / LLR_W;
@@ -33,6 +36,10 @@ module imb_store_access
   localparam int unsigned TABLE_COL_W = 6;
   localparam int unsigned LLR_WORD_W = 4;
   localparam int unsigned LOGICAL_W = 4;
+  localparam logic [TABLE_COL_W-1:0] LLR_DEM_COL =
+      TABLE_COL_W'((REG_CFG_LLR_DEM - REG_CFG_LLR_BASE) >> 6);
+  localparam logic [TABLE_COL_W-1:0] SUPPORT_DEM_COL =
+      TABLE_COL_W'((REG_CFG_SUPPORT_DEM - REG_CFG_SUPPORT_BASE) >> 7);
 
   // register decode
   cfg_req_t                     req;
@@ -43,9 +50,16 @@ module imb_store_access
   logic     [    LOGICAL_W-1:0] support_logical;
   logic                         support_half;
   logic                         is_llr;
+  logic                         is_llr_dem;
   logic                         is_support;
+  logic                         is_support_dem;
+  logic     [  TABLE_ROW_W-1:0] llr_row;
+  logic     [  TABLE_ROW_W-1:0] support_row;
+  logic                         dem_write_granted;
+  logic                         dem_written_q;
   logic                         is_table;
   logic                         is_mapped;
+  logic                         is_aligned;
   logic                         write_refused;
   logic                         flop_write;
   logic                         flop_write_q;
@@ -75,11 +89,17 @@ module imb_store_access
   assign support_logical = req_addr[6:3];
   assign support_half = req_addr[2];
 
+  // The DEM words sit at block-column 32 of the address map and in table row DEM_COL.
+  assign is_llr_dem = (llr_col == LLR_DEM_COL);
   assign is_llr = (req_addr[APB_ADDR_W-1:12] == REG_CFG_LLR_BASE[APB_ADDR_W-1:12])
-                  && (int'(llr_col) < int'(NB_MAX)) && (int'(llr_word) < int'(LLR_WORDS));
+                  && ((int'(llr_col) < int'(NB_MAX)) || is_llr_dem)
+                  && (int'(llr_word) < int'(LLR_WORDS));
+  assign is_support_dem = (support_col == SUPPORT_DEM_COL);
   assign is_support = (req_addr[APB_ADDR_W-1:13] == REG_CFG_SUPPORT_BASE[APB_ADDR_W-1:13])
-                      && (int'(support_col) < int'(NB_MAX))
+                      && ((int'(support_col) < int'(NB_MAX)) || is_support_dem)
                       && (int'(support_half) < int'(SUPPORT_HALVES));
+  assign llr_row = is_llr_dem ? TABLE_ROW_W'(DEM_COL) : TABLE_ROW_W'(llr_col);
+  assign support_row = is_support_dem ? TABLE_ROW_W'(DEM_COL) : TABLE_ROW_W'(support_col);
   assign is_table = is_llr || is_support;
   assign is_mapped = (req.addr[1:0] == 2'b00) && (fields_access_flop_i || is_table);
 
@@ -140,8 +160,8 @@ module imb_store_access
     end
   end
 
-  assign llr_access_addr = {banks_access_shadow_bank_i, TABLE_ROW_W'(llr_col)};
-  assign support_access_addr = {banks_access_shadow_bank_i, TABLE_ROW_W'(support_col)};
+  assign llr_access_addr = {banks_access_shadow_bank_i, llr_row};
+  assign support_access_addr = {banks_access_shadow_bank_i, support_row};
   assign table_access = req.valid && is_mapped && is_table && !write_refused && !table_done_q;
 
   assign access_llr_req_o.valid = table_access && is_llr;
@@ -165,6 +185,21 @@ module imb_store_access
     end
   end
 
+  // DEM words written since reset, so the commit copy takes the DEM rows too
+  assign dem_write_granted = req.write
+                             && ((llr_access_grant_i && is_llr && is_llr_dem)
+                                 || (support_access_grant_i && is_support && is_support_dem));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dem_written_q <= 1'b0;
+    end else if (dem_write_granted) begin
+      dem_written_q <= 1'b1;
+    end
+  end
+
+  assign access_tables_dem_written_o = dem_written_q;
+
   assign support_lanes = support_access_rdata_i[int'(support_logical)*Z_MAX+:Z_MAX];
 
   always_comb begin
@@ -186,13 +221,15 @@ module imb_store_access
   end
 
   // response
-  assign immediate_done = req.valid && !table_done_q && (!is_mapped || !is_table || write_refused);
+  assign is_aligned = (req.addr[1:0] == 2'b00);
+  assign immediate_done = req.valid && !table_done_q && (!is_aligned || !is_table || write_refused);
 
   // The flop-field read data is qualified by its address alone, as the register file
-  // takes rdata only with done.
+  // takes rdata only with done. The field image is 0 away from every field, so neither the
+  // data nor done waits for the field decode, which sits on the APB address path.
   always_comb begin
     store_regfile_cfg_rsp_o = '0;
-    if (!table_done_q && !req.write && is_mapped && fields_access_flop_i) begin
+    if (!table_done_q && !req.write && is_aligned) begin
       store_regfile_cfg_rsp_o.rdata = fields_access_rdata_i;
     end
     if (immediate_done) begin

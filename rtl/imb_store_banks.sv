@@ -14,16 +14,23 @@ module imb_store_banks
     output logic        banks_access_busy_o,
     output logic        banks_access_shadow_bank_o,
 
+    // permutation slots of the shadow bank
+    input  logic       [MB_MAX-1:0][PERM_SLOTS-1:0] fields_banks_perm_write_i,
+    input  bank_perm_t                              fields_banks_perm_i,
+    output bank_perm_t                              banks_fields_shadow_perm_o,
+
     // table re-sync
     output logic banks_table_copy_start_o,
     input  logic llr_banks_copy_busy_i,
     input  logic support_banks_copy_busy_i,
 
     // banks
-    output bank_cfg_array_t                           store_cfg_o,
-    output logic                                      store_active_bank_o,
-    output logic                                      store_configured_o,
-    output logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles_o,
+    output bank_cfg_array_t                            store_cfg_o,
+    output logic                                       store_active_bank_o,
+    output logic                                       store_configured_o,
+    output logic             [BANKS-1:0][CYCLES_W-1:0] store_job_cycles_o,
+    output bank_perm_array_t                           store_perm_o,
+    output bank_view_array_t                           store_view_o,
 
     // jobs in flight per bank
     input bank_event_t ingest_store_bind_i,
@@ -57,7 +64,7 @@ module imb_store_banks
     return cfg;
   endfunction
 
-  function automatic logic [CYCLES_W-1:0] job_cycles(logic [MB_W-1:0] mb, logic [NB_W-1:0] nb,
+  function automatic logic [CYCLES_W-1:0] job_cycles(logic [MB_W-1:0] mb, logic [NB_W:0] nb,
                                                      logic [ITER_W-1:0] iter_cap);
     logic [        MB_W:0] issue_cycles;
     logic [JOB_TERM_W-1:0] iterations;
@@ -68,7 +75,7 @@ module imb_store_banks
   endfunction
 
   // O(b) = OSD_FIXED_CYCLES + NB + K + 2*ceil(K/8)
-  function automatic logic [CYCLES_W-1:0] osd_cycles(logic [NB_W-1:0] nb, logic [OSD_K_W-1:0] k);
+  function automatic logic [CYCLES_W-1:0] osd_cycles(logic [NB_W:0] nb, logic [OSD_K_W-1:0] k);
     logic [OSD_K_W:0] groups;
     groups = ({1'b0, k} + (OSD_K_W + 1)'(OSD_GROUP - 1)) >> OSD_GROUP_SHIFT;
     return CYCLES_W'(OSD_FIXED_CYCLES) + CYCLES_W'(nb) + CYCLES_W'(k) + CYCLES_W'({groups, 1'b0});
@@ -76,39 +83,47 @@ module imb_store_banks
 
   localparam bank_cfg_t BANK_CFG_RESET = bank_reset_value();
   localparam logic [CYCLES_W-1:0] JOB_CYCLES_RESET = job_cycles(
-      BANK_CFG_RESET.geometry.mb, BANK_CFG_RESET.geometry.nb, BANK_CFG_RESET.iter_cap
+      BANK_CFG_RESET.geometry.mb, {1'b0, BANK_CFG_RESET.geometry.nb}, BANK_CFG_RESET.iter_cap
   );
 
   // banks and commit state
-  bank_cfg_array_t                               cfg_q;
-  logic            [ BANKS-1:0][   CYCLES_W-1:0] job_cycles_q;
-  logic            [ BANKS-1:0][   CYCLES_W-1:0] decode_cycles;
-  logic            [ BANKS-1:0][   CYCLES_W-1:0] osd_extra_cycles;
-  logic            [ BANKS-1:0][   CYCLES_W-1:0] bound_sum;
-  logic            [ BANKS-1:0]                  bound_carry;
-  logic            [ BANKS-1:0][JOB_COUNT_W-1:0] job_count_q;
-  commit_state_e                                 commit_state_q;
-  logic                                          active_bank_q;
-  logic                                          configured_q;
-  logic                                          commit_done_q;
-  logic                                          commit_error_q;
-  logic            [CERR_W-1:0]                  error_code_q;
+  bank_cfg_array_t                                     cfg_q;
+  logic             [ BANKS-1:0][        CYCLES_W-1:0] job_cycles_q;
+  logic             [ BANKS-1:0][        CYCLES_W-1:0] decode_cycles;
+  logic             [ BANKS-1:0][        CYCLES_W-1:0] osd_extra_cycles;
+  logic             [ BANKS-1:0][              NB_W:0] walk_cols;
+  logic             [ BANKS-1:0][        CYCLES_W-1:0] bound_sum;
+  logic             [ BANKS-1:0]                       bound_carry;
+  logic             [ BANKS-1:0][     JOB_COUNT_W-1:0] job_count_q;
+  commit_state_e                                       commit_state_q;
+  logic                                                active_bank_q;
+  logic                                                configured_q;
+  logic                                                commit_done_q;
+  logic                                                commit_error_q;
+  logic             [CERR_W-1:0]                       error_code_q;
 
-  logic                                          shadow_bank;
-  bank_cfg_t                                     shadow_cfg;
-  logic                                          commit_busy;
-  logic                                          commit_start;
-  logic                                          check_done;
-  logic            [CERR_W-1:0]                  check_error;
-  logic                                          commit_switch;
-  logic                                          drain_done;
-  logic                                          flop_copy;
-  logic                                          copy_done;
-  logic            [ BANKS-1:0]                  bank_write_en;
-  logic            [ BANKS-1:0]                  bank_written_q;
-  logic            [ BANKS-1:0]                  bank_bind;
-  logic            [ BANKS-1:0]                  bank_release;
-  bank_cfg_t                                     bank_write_cfg;
+  logic                                                shadow_bank;
+  bank_cfg_t                                           shadow_cfg;
+  logic                                                commit_busy;
+  logic                                                commit_start;
+  logic                                                check_done;
+  logic             [CERR_W-1:0]                       check_error;
+  logic                                                commit_switch;
+  logic                                                drain_done;
+  logic                                                flop_copy;
+  logic                                                copy_done;
+  logic             [ BANKS-1:0]                       bank_write_en;
+  logic             [ BANKS-1:0]                       bank_written_q;
+  logic             [ BANKS-1:0]                       bank_bind;
+  logic             [ BANKS-1:0]                       bank_release;
+  bank_cfg_t                                           bank_write_cfg;
+
+  // permutation slots and column views
+  bank_perm_array_t                                    perm_q;
+  bank_view_array_t                                    view_q;
+  logic             [ Z_MAX-1:0]                       view_write;
+  logic             [ Z_MAX-1:0][DEM_EDGE_COUNT_W-1:0] view_index;
+  dem_edge_t        [ Z_MAX-1:0]                       view_edge;
 
   assign shadow_bank = !active_bank_q;
   assign shadow_cfg = cfg_q[shadow_bank];
@@ -138,12 +153,54 @@ module imb_store_banks
       end
     end
 
-    // job bound, with the OSD time added when the bank enables it, saturating
+    // permutation slots
+    for (genvar row = 0; row < MB_MAX; row++) begin : g_perm_row
+      for (genvar slot = 0; slot < PERM_SLOTS; slot++) begin : g_perm_slot
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            perm_q[bank][row][slot] <= '0;
+          end else if ((BANK_W'(bank) == shadow_bank)
+                       && (flop_copy || fields_banks_perm_write_i[row][slot])) begin
+            perm_q[bank][row][slot] <= flop_copy ? perm_q[active_bank_q][row][slot]
+                                                 : fields_banks_perm_i[row][slot];
+          end
+        end
+      end
+    end
+
+    // The column view of the shadow bank is cleared when its commit starts and built by the
+    // check, so it is complete before the bank becomes active.
+    for (genvar column = 0; column < Z_MAX; column++) begin : g_view_column
+      for (genvar index = 0; index < COL_WEIGHT_MAX; index++) begin : g_view_edge
+        logic view_append;
+        assign view_append = view_write[column] && (view_index[column] == DEM_EDGE_COUNT_W'(index));
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            view_q[bank][column][index] <= '0;
+          end else if ((BANK_W'(bank) == shadow_bank)
+                       && (flop_copy || commit_start || view_append)) begin
+            if (flop_copy) begin
+              view_q[bank][column][index] <= view_q[active_bank_q][column][index];
+            end else if (commit_start) begin
+              view_q[bank][column][index] <= '0;
+            end else begin
+              view_q[bank][column][index] <= view_edge[column];
+            end
+          end
+        end
+      end
+    end
+
+    // job bound, with the OSD time added when the bank enables it, saturating; the DEM word
+    // is one more block-column for both
+    assign walk_cols[bank] = {1'b0, cfg_q[bank].geometry.nb}
+                             + (NB_W + 1)'(cfg_q[bank].dem.nx != '0);
     assign decode_cycles[bank] = job_cycles(
-        cfg_q[bank].geometry.mb, cfg_q[bank].geometry.nb, cfg_q[bank].iter_cap
+        cfg_q[bank].geometry.mb, walk_cols[bank], cfg_q[bank].iter_cap
     );
     assign osd_extra_cycles[bank] = {CYCLES_W{cfg_q[bank].osd.enable}} & osd_cycles(
-        cfg_q[bank].geometry.nb, cfg_q[bank].osd.k
+        walk_cols[bank], cfg_q[bank].osd.k
     );
     assign {bound_carry[bank], bound_sum[bank]} = {1'b0, decode_cycles[bank]}
                                                   + {1'b0, osd_extra_cycles[bank]};
@@ -182,19 +239,24 @@ module imb_store_banks
   imb_commit_check #(
       .ERROR_W(CERR_W)
   ) u_commit_check (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .store_check_start_i   (commit_start),
-      .store_check_geometry_i(shadow_cfg.geometry),
-      .store_check_rows_i    (shadow_cfg.rows),
-      .store_check_norm_i    (shadow_cfg.norm),
-      .store_check_iter_cap_i(shadow_cfg.iter_cap),
-      .store_check_logicals_i(shadow_cfg.logicals),
-      .store_check_sliding_i (shadow_cfg.sliding),
-      .store_check_osd_i     (shadow_cfg.osd),
-      .store_check_erasure_i (shadow_cfg.erasure),
-      .check_store_done_o    (check_done),
-      .check_store_error_o   (check_error)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .store_check_start_i     (commit_start),
+      .store_check_geometry_i  (shadow_cfg.geometry),
+      .store_check_rows_i      (shadow_cfg.rows),
+      .store_check_norm_i      (shadow_cfg.norm),
+      .store_check_iter_cap_i  (shadow_cfg.iter_cap),
+      .store_check_logicals_i  (shadow_cfg.logicals),
+      .store_check_sliding_i   (shadow_cfg.sliding),
+      .store_check_osd_i       (shadow_cfg.osd),
+      .store_check_erasure_i   (shadow_cfg.erasure),
+      .store_check_dem_i       (shadow_cfg.dem),
+      .store_check_perm_i      (perm_q[shadow_bank]),
+      .check_store_done_o      (check_done),
+      .check_store_error_o     (check_error),
+      .check_store_view_write_o(view_write),
+      .check_store_view_index_o(view_index),
+      .check_store_view_edge_o (view_edge)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -268,6 +330,9 @@ module imb_store_banks
   assign store_active_bank_o = active_bank_q;
   assign store_configured_o = configured_q;
   assign store_job_cycles_o = job_cycles_q;
+  assign banks_fields_shadow_perm_o = perm_q[shadow_bank];
+  assign store_perm_o = perm_q;
+  assign store_view_o = view_q;
 
   always_comb begin
     store_regfile_status_o = '0;

@@ -12,6 +12,7 @@ module imb_store_table
     // re-sync copy from the active bank into the other one
     input  logic store_table_copy_start_i,
     input  logic store_table_copy_bank_i,
+    input  logic store_table_copy_dem_i,
     output logic table_store_copy_busy_o,
 
     // register access in idle cycles
@@ -32,6 +33,7 @@ module imb_store_table
 );
 
   localparam logic [TABLE_ROW_W-1:0] COPY_LAST_ROW = TABLE_ROW_W'(NB_MAX - 1);
+  localparam logic [TABLE_ROW_W-1:0] COPY_DEM_ROW = TABLE_ROW_W'(DEM_COL);
 
   typedef enum logic [1:0] {
     COPY_READ,
@@ -43,6 +45,7 @@ module imb_store_table
   logic                          copy_busy_q;
   logic                          copy_bank_q;
   logic        [TABLE_ROW_W-1:0] copy_row_q;
+  logic        [TABLE_ROW_W-1:0] copy_last_q;
   logic        [      WIDTH-1:0] copy_data_q;
   logic                          port_free;
   logic                          copy_slot;
@@ -60,18 +63,20 @@ module imb_store_table
   assign copy_write = copy_slot && (copy_phase_q != COPY_READ);
   assign copy_hold = copy_busy_q && !copy_slot && (copy_phase_q == COPY_RAM_DATA);
 
-  // copy engine, a read then a write per row
+  // copy engine, a read then a write per row, the DEM row last once it has been written
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_busy_q <= 1'b0;
       copy_bank_q <= 1'b0;
       copy_row_q  <= '0;
+      copy_last_q <= COPY_LAST_ROW;
     end else if (store_table_copy_start_i) begin
       copy_busy_q <= 1'b1;
       copy_bank_q <= store_table_copy_bank_i;
       copy_row_q  <= '0;
+      copy_last_q <= store_table_copy_dem_i ? COPY_DEM_ROW : COPY_LAST_ROW;
     end else if (copy_write) begin
-      copy_busy_q <= (copy_row_q != COPY_LAST_ROW);
+      copy_busy_q <= (copy_row_q != copy_last_q);
       copy_row_q  <= copy_row_q + TABLE_ROW_W'(1);
     end
   end

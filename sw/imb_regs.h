@@ -53,11 +53,17 @@
 #define IMB_REG_CFG_OSD             0x11Cu
 #define IMB_REG_CFG_OSD_LIMITS      0x120u
 #define IMB_REG_CFG_ERASURE         0x124u
+#define IMB_REG_CFG_DEM             0x12Cu
+#define IMB_REG_CFG_DEM_SOURCE      0x130u
+#define IMB_REG_CFG_DEM_COMMIT_MASK_BASE 0x134u
 #define IMB_REG_CFG_OUTCOME_MAP_BASE 0x140u
 #define IMB_REG_CFG_ERASURE_SOURCE_BASE 0x180u
 #define IMB_REG_CFG_SLOT_BASE       0x200u
 #define IMB_REG_CFG_LLR_BASE        0x1000u
 #define IMB_REG_CFG_SUPPORT_BASE    0x2000u
+#define IMB_REG_CFG_PERM_BASE       0x800u
+#define IMB_REG_CFG_LLR_DEM_BASE    0x1800u
+#define IMB_REG_CFG_SUPPORT_DEM_BASE 0x3000u
 
 #define IMB_OUTCOME_BITS            16u
 #define IMB_SLOTS_PER_ROW           16u
@@ -79,8 +85,29 @@
 #define IMB_REG_CFG_SUPPORT(col, logical, half) \
   (IMB_REG_CFG_SUPPORT_BASE + 128u * (unsigned)(col) + 8u * (unsigned)(logical) + 4u * (unsigned)(half))
 
+/* lanes 32*half to 32*half+31 of the DEM commit mask */
+#define IMB_REG_CFG_DEM_COMMIT_MASK(half) \
+  (IMB_REG_CFG_DEM_COMMIT_MASK_BASE + 4u * (unsigned)(half))
+
+/* permutation slot k of block-row r: enable word, two lane mask words, eleven setting words. Rows at or
+   above the build's MB_MAX are unmapped. */
+#define IMB_PERM_SLOTS              2u
+#define IMB_PERM_ROW_BYTES          128u
+#define IMB_PERM_SLOT_BYTES         64u
+#define IMB_PERM_MASK_WORDS         2u
+#define IMB_PERM_SETTING_WORDS      11u
+#define IMB_REG_CFG_PERM(row, k) \
+  (IMB_REG_CFG_PERM_BASE + IMB_PERM_ROW_BYTES * (unsigned)(row) + IMB_PERM_SLOT_BYTES * (unsigned)(k))
+#define IMB_REG_CFG_PERM_MASK(row, k, half) (IMB_REG_CFG_PERM(row, k) + 4u + 4u * (unsigned)(half))
+#define IMB_REG_CFG_PERM_SETTING(row, k, word) (IMB_REG_CFG_PERM(row, k) + 12u + 4u * (unsigned)(word))
+
+/* DEM words of the tables, in the layout of a block-column's words */
+#define IMB_REG_CFG_LLR_DEM(lane)   (IMB_REG_CFG_LLR_DEM_BASE + ((unsigned)(lane) & ~3u))
+#define IMB_REG_CFG_SUPPORT_DEM(logical, half) \
+  (IMB_REG_CFG_SUPPORT_DEM_BASE + 8u * (unsigned)(logical) + 4u * (unsigned)(half))
+
 /* ID */
-#define IMB_ID_VALUE                0x494D4204u
+#define IMB_ID_VALUE                0x494D4205u
 
 /* CTRL */
 #define IMB_CTRL_ENABLE_SHIFT       0u
@@ -128,7 +155,7 @@
 #define IMB_IRQ_ENABLE_RESET        0x00000000u
 
 /* COMMIT_ERROR, one bit per failed rule */
-#define IMB_COMMIT_ERROR_MASK       0x000007FFu
+#define IMB_COMMIT_ERROR_MASK       0x00003FFFu
 #define IMB_CERR_GEOMETRY           0x00000001u
 #define IMB_CERR_FRAMING            0x00000002u
 #define IMB_CERR_SLOT_COL           0x00000004u
@@ -140,6 +167,9 @@
 #define IMB_CERR_SLIDING            0x00000100u
 #define IMB_CERR_OSD                0x00000200u
 #define IMB_CERR_ERASURE            0x00000400u
+#define IMB_CERR_DEM_CONNECT        0x00000800u
+#define IMB_CERR_DEM_WEIGHT         0x00001000u
+#define IMB_CERR_DEM_SLIDING        0x00002000u
 #define IMB_COMMIT_ERROR_RESET      0x00000000u
 
 /* CFG_GEOMETRY */
@@ -256,6 +286,32 @@
 #define IMB_SLOT_VALID_SHIFT        16u
 #define IMB_SLOT_VALID_MASK         0x00010000u
 #define IMB_SLOT_RESET              0x00000000u
+
+/* CFG_DEM, NX held at 7, 5 and 3 bits in the full, layout and reduced builds, at most Z_MAX for a commit */
+#define IMB_DEM_NX_SHIFT            0u
+#define IMB_DEM_NX_MASK             0x0000007Fu
+#define IMB_DEM_NX_MAX_FULL         64u
+#define IMB_DEM_NX_MAX_LAYOUT       16u
+#define IMB_DEM_NX_MAX_REDUCED      4u
+#define IMB_DEM_RESET               0x00000000u
+
+/* CFG_DEM_SOURCE, the erasure source of the DEM block-column */
+#define IMB_DEM_SOURCE_ENABLE_SHIFT 0u
+#define IMB_DEM_SOURCE_ENABLE_MASK  0x00000001u
+#define IMB_DEM_SOURCE_WORD_SHIFT   8u
+#define IMB_DEM_SOURCE_WORD_MASK    0x00001F00u
+#define IMB_DEM_SOURCE_RESET        0x00000000u
+
+/* CFG_DEM_COMMIT_MASK_h and CFG_PERM_MASK_r_k_h, bits at and above Z_MAX read 0 and ignore writes */
+#define IMB_DEM_COMMIT_MASK_RESET   0x00000000u
+
+/* CFG_PERM_r_k, CFG_PERM_SETTING_r_k_t: setting bits past the build's last bit read 0 and ignore writes */
+#define IMB_PERM_ENABLE_SHIFT       0u
+#define IMB_PERM_ENABLE_MASK        0x00000001u
+#define IMB_PERM_SETTING_BITS_FULL    352u
+#define IMB_PERM_SETTING_BITS_LAYOUT  56u
+#define IMB_PERM_SETTING_BITS_REDUCED 6u
+#define IMB_PERM_RESET              0x00000000u
 
 /* decision beat on the output stream, 64 bits */
 #define IMB_DECISION_TAG_SHIFT        0u

@@ -84,10 +84,50 @@ _Static_assert(FIELD_HOLDS(IMB_ERASURE_SOURCE_WORD_MASK, IMB_ERASURE_SOURCE_WORD
                "flag word index up to FW_MAX - 1");
 _Static_assert(IMB_ERASURE_SOURCE_RESET == 0u, "CFG_ERASURE_SOURCE reset");
 
-/* rule 10, erased bit and ID */
-_Static_assert(IMB_CERR_ERASURE == 1u << 10 && IMB_COMMIT_ERROR_MASK == 0x7FFu, "rule 10");
+/* rule 10 and erased bit */
+_Static_assert(IMB_CERR_ERASURE == 1u << 10, "rule 10");
 _Static_assert(IMB_DECISION_ERASED_SHIFT == 58u && IMB_DECISION_ERASED_MASK == 1ull << 58, "erased bit");
-_Static_assert(IMB_ID_VALUE == 0x494D4204u, "ID");
+
+/* DEM fields of the bank */
+_Static_assert(IMB_REG_CFG_DEM == 0x12Cu && IMB_REG_CFG_DEM_SOURCE == 0x130u, "CFG_DEM, CFG_DEM_SOURCE");
+_Static_assert(IMB_REG_CFG_DEM_COMMIT_MASK(0) == 0x134u && IMB_REG_CFG_DEM_COMMIT_MASK(1) == 0x138u,
+               "CFG_DEM_COMMIT_MASK");
+_Static_assert(IMB_DEM_NX_SHIFT == 0u && FIELD_IS(IMB_DEM_NX_MASK, IMB_DEM_NX_SHIFT, 7), "NX");
+_Static_assert(IMB_DEM_NX_MAX_FULL == 64u && IMB_DEM_NX_MAX_LAYOUT == 16u && IMB_DEM_NX_MAX_REDUCED == 4u, "NX limit");
+_Static_assert(FIELD_HOLDS(IMB_DEM_NX_MASK, IMB_DEM_NX_SHIFT, IMB_DEM_NX_MAX_FULL), "NX up to Z_MAX");
+_Static_assert(IMB_DEM_SOURCE_ENABLE_SHIFT == IMB_ERASURE_SOURCE_ENABLE_SHIFT
+               && IMB_DEM_SOURCE_ENABLE_MASK == IMB_ERASURE_SOURCE_ENABLE_MASK
+               && IMB_DEM_SOURCE_WORD_SHIFT == IMB_ERASURE_SOURCE_WORD_SHIFT
+               && IMB_DEM_SOURCE_WORD_MASK == IMB_ERASURE_SOURCE_WORD_MASK, "DEM source as a block-column's");
+_Static_assert(IMB_DEM_RESET == 0u && IMB_DEM_SOURCE_RESET == 0u && IMB_DEM_COMMIT_MASK_RESET == 0u, "DEM resets");
+
+/* permutation slots, 0x800 to 0xBFF */
+_Static_assert(IMB_REG_CFG_PERM(0, 0) == 0x800u && IMB_REG_CFG_PERM(0, 1) == 0x840u && IMB_REG_CFG_PERM(1, 0) == 0x880u,
+               "CFG_PERM");
+_Static_assert(IMB_REG_CFG_PERM_MASK(0, 0, 0) == 0x804u && IMB_REG_CFG_PERM_MASK(0, 0, 1) == 0x808u, "CFG_PERM_MASK");
+_Static_assert(IMB_REG_CFG_PERM_SETTING(0, 0, 0) == 0x80Cu && IMB_REG_CFG_PERM_SETTING(0, 0, 10) == 0x834u,
+               "CFG_PERM_SETTING");
+_Static_assert(IMB_REG_CFG_PERM_SETTING(7, 1, IMB_PERM_SETTING_WORDS + 1u) == 0xBFCu, "last word of the slot space");
+_Static_assert(IMB_PERM_SLOTS * IMB_PERM_SLOT_BYTES == IMB_PERM_ROW_BYTES, "two slots a row");
+_Static_assert(4u * (1u + IMB_PERM_MASK_WORDS + IMB_PERM_SETTING_WORDS) <= IMB_PERM_SLOT_BYTES, "slot words");
+_Static_assert(IMB_PERM_ENABLE_SHIFT == 0u && FIELD_IS(IMB_PERM_ENABLE_MASK, IMB_PERM_ENABLE_SHIFT, 1), "enable");
+_Static_assert(IMB_PERM_SETTING_BITS_FULL == 11u * 64u / 2u && IMB_PERM_SETTING_BITS_LAYOUT == 7u * 16u / 2u
+               && IMB_PERM_SETTING_BITS_REDUCED == 3u * 4u / 2u, "network setting bits, S x N / 2");
+_Static_assert(IMB_PERM_SETTING_WORDS == (IMB_PERM_SETTING_BITS_FULL + 31u) / 32u, "setting words");
+_Static_assert(IMB_PERM_RESET == 0u, "CFG_PERM reset");
+
+/* DEM words of the tables */
+_Static_assert(IMB_REG_CFG_LLR_DEM(0) == 0x1800u && IMB_REG_CFG_LLR_DEM(63) == 0x183Cu, "LLR table, DEM word");
+_Static_assert(IMB_REG_CFG_LLR_DEM(0) == IMB_REG_CFG_LLR(32, 0), "DEM word at block-column 32 of the LLR map");
+_Static_assert(IMB_REG_CFG_SUPPORT_DEM(0, 0) == 0x3000u && IMB_REG_CFG_SUPPORT_DEM(15, 1) == 0x307Cu,
+               "support table, DEM word");
+_Static_assert(IMB_REG_CFG_SUPPORT_DEM(0, 0) == IMB_REG_CFG_SUPPORT(32, 0, 0),
+               "DEM word at block-column 32 of the support map");
+
+/* rules 11 to 13 and ID */
+_Static_assert(IMB_CERR_DEM_CONNECT == 1u << 11 && IMB_CERR_DEM_WEIGHT == 1u << 12 && IMB_CERR_DEM_SLIDING == 1u << 13
+               && IMB_COMMIT_ERROR_MASK == 0x3FFFu, "rules 11 to 13");
+_Static_assert(IMB_ID_VALUE == 0x494D4205u, "ID");
 
 int main(void)
 {

@@ -33,7 +33,11 @@ module imb_code_store_sva
     input logic            [TABLE_ADDR_W-1:0]                  llr_ram_addr,
     input logic                                                support_ram_req,
     input logic                                                support_ram_we,
-    input logic            [TABLE_ADDR_W-1:0]                  support_ram_addr
+    input logic            [TABLE_ADDR_W-1:0]                  support_ram_addr,
+    input bank_perm_array_t                                    store_perm_o,
+    input bank_view_array_t                                    store_view_o,
+    input bank_perm_t                                          banks_fields_shadow_perm,
+    input logic                                                access_tables_dem_written
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -55,6 +59,104 @@ module imb_code_store_sva
   bank_cfg_array_t              previous_cfg_q;
   bank_cfg_t                    active_cfg;
   logic            [CERR_W-1:0] rules_failed;
+
+  typedef logic [BENES_N-1:0][LANE_W:0] net_lanes_t;
+
+  // inverse permutation network, switch by switch from the last stage to the first
+  function automatic net_lanes_t inverse_network(logic [PERM_SETTING_W-1:0] setting, net_lanes_t lanes);
+    net_lanes_t value;
+    logic [LANE_W:0] held;
+    int stage;
+    int distance;
+    int low;
+    value = lanes;
+    for (int step = 0; step < BENES_STAGES; step++) begin
+      stage = BENES_STAGES - 1 - step;
+      distance = (stage < BENES_LOG - 1) ? stage : 2 * BENES_LOG - 2 - stage;
+      for (int switch_index = 0; switch_index < BENES_N / 2; switch_index++) begin
+        low = ((switch_index >> distance) << (distance + 1)) | (switch_index & ((1 << distance) - 1));
+        if (setting[stage*BENES_N/2+switch_index]) begin
+          held = value[low];
+          value[low] = value[low+(1<<distance)];
+          value[low+(1<<distance)] = held;
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  // DEM edges of the enabled permutation slots of block-rows below MB, in slot order
+  typedef struct packed {
+    logic [CERR_W-1:0] failed;
+    bank_view_t view;
+  } dem_result_t;
+
+  function automatic dem_result_t dem_rules(bank_cfg_t cfg, bank_perm_t perm);
+    dem_result_t result;
+    net_lanes_t lanes;
+    net_lanes_t columns;
+    net_lanes_t first;
+    int count[Z_MAX];
+    int commit_rows;
+    logic connect_failed;
+    logic weight_failed;
+    logic sliding_failed;
+    result = '0;
+    connect_failed = int'(cfg.dem.nx) > int'(Z_MAX);
+    weight_failed = 1'b0;
+    sliding_failed = 1'b0;
+    first = '0;
+    commit_rows = int'(cfg.sliding.commit_rounds) * int'(cfg.geometry.beats_per_round);
+    for (int column = 0; column < Z_MAX; column++) begin
+      count[column] = 0;
+    end
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < PERM_SLOTS; slot++) begin
+        lanes = '0;
+        if (cfg.dem.perm_enable[row][slot] && (row < int'(cfg.geometry.mb))) begin
+          for (int lane = 0; lane < Z_MAX; lane++) begin
+            lanes[lane] = {LANE_W'(lane), perm[row][slot].mask[lane] && (lane < int'(cfg.geometry.z))};
+            if (perm[row][slot].mask[lane] && (lane >= int'(cfg.geometry.z))) begin
+              connect_failed = 1'b1;
+            end
+          end
+        end
+        columns = inverse_network(perm[row][slot].setting, lanes);
+        for (int column = 0; column < Z_MAX; column++) begin
+          if (columns[column][0]) begin
+            if (column >= int'(cfg.dem.nx)) begin
+              connect_failed = 1'b1;
+            end else if ((row < commit_rows) && !cfg.dem.commit_mask[column]) begin
+              sliding_failed = 1'b1;
+            end
+            if ((slot == 1) && first[column][0] && (first[column][LANE_W:1] == columns[column][LANE_W:1])) begin
+              weight_failed = 1'b1;
+            end
+            if (count[column] < COL_WEIGHT_MAX) begin
+              result.view[column][count[column]].valid = 1'b1;
+              result.view[column][count[column]].row = ROW_W'(row);
+              result.view[column][count[column]].lane = columns[column][LANE_W:1];
+            end
+            count[column]++;
+          end
+        end
+        first = columns;
+      end
+    end
+    for (int column = 0; column < Z_MAX; column++) begin
+      if (count[column] > COL_WEIGHT_MAX) begin
+        weight_failed = 1'b1;
+      end
+    end
+    if (cfg.dem.nx == '0) begin
+      result = '0;
+    end else begin
+      result.failed[CERR_DEM_CONNECT] = connect_failed;
+      result.failed[CERR_DEM_WEIGHT] = weight_failed;
+      result.failed[CERR_DEM_SLIDING] = sliding_failed && cfg.sliding.enable;
+    end
+    return result;
+  endfunction
 
   // commit rules from the rule table, evaluated on the whole shadow bank at once
   /* verilator lint_off UNUSEDSIGNAL */
@@ -79,6 +181,14 @@ module imb_code_store_sva
     failed[CERR_FRAMING] = (cfg.geometry.rounds == '0) || (cfg.geometry.beats_per_round == '0)
                            || (int'(cfg.geometry.rounds) * int'(cfg.geometry.beats_per_round)
                                != int'(cfg.geometry.mb));
+    // an enabled permutation position is never a circulant slot
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int slot = 0; slot < PERM_SLOTS; slot++) begin
+        if (cfg.dem.perm_enable[row][slot]) begin
+          cfg.rows[row][PERM_FIRST_SLOT+slot].valid = 1'b0;
+        end
+      end
+    end
     for (int row = 0; row < MB_MAX; row++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (cfg.rows[row][slot].valid && (row < int'(cfg.geometry.mb))) begin
@@ -125,6 +235,9 @@ module imb_code_store_sva
         word_missing = 1'b1;
       end
     end
+    if ((cfg.dem.nx != '0) && cfg.dem.source.enable && (int'(cfg.dem.source.word) >= flag_words)) begin
+      word_missing = 1'b1;
+    end
     failed[CERR_ERASURE] = (cfg.erasure.flag_beats != '0)
                            && ((flag_words > int'(FW_MAX)) || word_missing);
     return failed;
@@ -148,11 +261,12 @@ module imb_code_store_sva
   function automatic int unsigned expected_job_cycles(bank_cfg_t cfg);
     int unsigned issue;
     int unsigned bound;
+    int unsigned walk;
+    walk = int'(cfg.geometry.nb) + ((cfg.dem.nx != '0) ? 1 : 0);
     issue = (int'(cfg.geometry.mb) > int'(PIPE_DEPTH)) ? int'(cfg.geometry.mb) : PIPE_DEPTH;
-    bound = JOB_FIXED_CYCLES + 2 * int'(cfg.geometry.nb) + (int'(cfg.iter_cap) + 1) * issue
-            + 3 * PIPE_DEPTH;
+    bound = JOB_FIXED_CYCLES + 2 * walk + (int'(cfg.iter_cap) + 1) * issue + 3 * PIPE_DEPTH;
     if (cfg.osd.enable) begin
-      bound += OSD_FIXED_CYCLES + int'(cfg.geometry.nb) + int'(cfg.osd.k)
+      bound += OSD_FIXED_CYCLES + walk + int'(cfg.osd.k)
                + 2 * ((int'(cfg.osd.k) + OSD_GROUP - 1) / OSD_GROUP);
     end
     return (bound >= (1 << CYCLES_W)) ? (1 << CYCLES_W) - 1 : bound;
@@ -262,11 +376,33 @@ module imb_code_store_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_start ##1 out_of_reset_q |-> busy);
 
   // commit check
-  assign rules_failed = commit_rules(shadow_cfg);
+  dem_result_t dem_expected;
+  logic        dem_on;
+
+  assign dem_expected = dem_rules(shadow_cfg, banks_fields_shadow_perm);
+  assign rules_failed = commit_rules(shadow_cfg) | dem_expected.failed;
+  assign dem_on = (shadow_cfg.dem.nx != '0);
 
   a_check_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    commit_start ##1 out_of_reset_q [*(MB_MAX + 3)] |-> check_done);
+    commit_start && !dem_on ##1 out_of_reset_q [*(MB_MAX + 3)] |-> check_done);
+
+  a_check_time_dem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    commit_start && dem_on ##1 (out_of_reset_q && !check_done) [*(2 * MB_MAX + 3)] ##1 out_of_reset_q
+    |-> check_done);
+
+  // the column view of the checked bank is in place when the check ends
+  a_check_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done && (check_error == '0) |-> (store_view_o[!store_active_bank_o] == dem_expected.view));
+
+  c_dem_accepted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) check_done && (check_error == '0) && dem_on);
+
+  c_dem_refused :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    check_done && (check_error[CERR_DEM_SLIDING:CERR_DEM_CONNECT] != '0));
 
   a_check_rules :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -521,6 +657,78 @@ module imb_code_store_sva
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     cfg_write_done && source_access && (int'(source_col) >= int'(NB_MAX)));
 
+  // DEM fields and permutation slots of the shadow bank read back as stored, bits past the build's
+  // widths as 0
+  function automatic logic [APB_DATA_W-1:0] dem_image(bank_cfg_t cfg, bank_perm_t perm,
+                                                      logic [APB_ADDR_W-1:0] addr);
+    logic [APB_DATA_W-1:0] image;
+    logic [2*APB_DATA_W-1:0] lanes;
+    logic [11*APB_DATA_W-1:0] setting;
+    int row;
+    int slot;
+    int word;
+    image = '0;
+    row = int'(addr[9:7]);
+    slot = int'(addr[6]);
+    word = int'(addr[5:2]);
+    if (addr == REG_CFG_DEM) begin
+      image = APB_DATA_W'(cfg.dem.nx);
+    end else if (addr == REG_CFG_DEM_SOURCE) begin
+      image = APB_DATA_W'(cfg.dem.source.enable) | (APB_DATA_W'(cfg.dem.source.word) << 8);
+    end else if ((addr == REG_CFG_DEM_COMMIT_MASK) || (addr == REG_CFG_DEM_COMMIT_MASK + 4)) begin
+      lanes = (2 * APB_DATA_W)'(cfg.dem.commit_mask);
+      image = (addr == REG_CFG_DEM_COMMIT_MASK) ? lanes[APB_DATA_W-1:0] : lanes[2*APB_DATA_W-1:APB_DATA_W];
+    end else if (row < MB_MAX) begin
+      lanes = (2 * APB_DATA_W)'(perm[row][slot].mask);
+      setting = (11 * APB_DATA_W)'(perm[row][slot].setting);
+      if (word == 0) begin
+        image = APB_DATA_W'(cfg.dem.perm_enable[row][slot]);
+      end else if (word < 3) begin
+        image = lanes[APB_DATA_W*(word-1)+:APB_DATA_W];
+      end else if (word < 14) begin
+        image = setting[APB_DATA_W*(word-3)+:APB_DATA_W];
+      end
+    end
+    return image;
+  endfunction
+
+  logic dem_access;
+  logic perm_access;
+
+  assign perm_access = (regfile_store_cfg_req_i.addr[APB_ADDR_W-1:10] == REG_CFG_PERM_BASE[APB_ADDR_W-1:10])
+                       && (regfile_store_cfg_req_i.addr[1:0] == 2'b00);
+  assign dem_access = perm_access || (regfile_store_cfg_req_i.addr == REG_CFG_DEM)
+                      || (regfile_store_cfg_req_i.addr == REG_CFG_DEM_SOURCE)
+                      || (regfile_store_cfg_req_i.addr == REG_CFG_DEM_COMMIT_MASK)
+                      || (regfile_store_cfg_req_i.addr == REG_CFG_DEM_COMMIT_MASK + 4);
+
+  a_dem_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_read_done && dem_access
+    |-> (store_regfile_cfg_rsp_o.rdata == dem_image(shadow_cfg, banks_fields_shadow_perm,
+                                                    regfile_store_cfg_req_i.addr)));
+
+  // rows at and above MB_MAX are unmapped, every other DEM field answers without a wait state
+  a_dem_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regfile_store_cfg_req_i.valid && dem_access
+    |-> store_regfile_cfg_rsp_o.done
+        && (store_regfile_cfg_rsp_o.error
+            == ((perm_access && (int'(regfile_store_cfg_req_i.addr[9:7]) >= int'(MB_MAX)))
+                || (regfile_store_cfg_req_i.write && busy))));
+
+  // a full-word write reads back as the written value within the build's widths
+  a_dem_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && dem_access && (regfile_store_cfg_req_i.strb == '1) ##1 out_of_reset_q [*2]
+    |-> (dem_image(shadow_cfg, banks_fields_shadow_perm, $past(regfile_store_cfg_req_i.addr, 2))
+         == ($past(regfile_store_cfg_req_i.wdata, 2)
+             & dem_image('1, '1, $past(regfile_store_cfg_req_i.addr, 2)))));
+
+  c_perm_setting_written :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    cfg_write_done && perm_access && (regfile_store_cfg_req_i.addr[5:2] == 4'd13));
+
   // job bound of a bank whose fields have settled
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,6 +758,52 @@ module imb_code_store_sva
     flop_copy ##1 out_of_reset_q |-> (shadow_cfg == $past(
       active_cfg
   )));
+
+  // permutation slots and column view of the active bank, a cycle late
+  bank_perm_t active_perm;
+  bank_view_t active_view;
+  bank_perm_t active_perm_q;
+  bank_view_t active_view_q;
+
+  assign active_perm = store_perm_o[store_active_bank_o];
+  assign active_view = store_view_o[store_active_bank_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_perm_q <= '0;
+      active_view_q <= '0;
+    end else begin
+      active_perm_q <= active_perm;
+      active_view_q <= active_view;
+    end
+  end
+
+  a_copy_perm_view :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flop_copy ##1 out_of_reset_q
+    |-> (store_perm_o[!store_active_bank_o] == active_perm_q)
+        && (store_view_o[!store_active_bank_o] == active_view_q));
+
+  // they never change while the bank is active
+  a_perm_view_frozen_active :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ##1 out_of_reset_q && $stable(store_active_bank_o)
+    |-> (active_perm == active_perm_q) && (active_view == active_view_q));
+
+  a_perm_reset :
+  assert property (@(posedge clk_i) !rst_ni |-> (store_perm_o == '0) && (store_view_o == '0)
+      && (store_cfg_o[0].dem == '0) && (store_cfg_o[1].dem == '0));
+
+  // the copy takes the DEM rows only once a DEM word has been written
+  a_dem_row_copy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy && llr_ram_req && llr_ram_we && (llr_ram_addr[TABLE_ROW_W-1:0] == TABLE_ROW_W'(DEM_COL))
+    |-> access_tables_dem_written);
+
+  c_dem_row_copy :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    busy && support_ram_req && support_ram_we
+    && (support_ram_addr[TABLE_ROW_W-1:0] == TABLE_ROW_W'(DEM_COL)));
 
   a_sliding_reset :
   assert property (@(posedge clk_i) !rst_ni |-> (store_cfg_o[0].sliding == '0)
