@@ -11,13 +11,15 @@ module imb_convergence
     input logic core_conv_parity_s1_i,
 
     // stage 2: checks on the hard decisions as read
-    input  logic                   core_conv_valid_s2_i,
-    input  logic                   core_conv_parity_s2_i,
-    input  logic       [SLOTS-1:0] core_conv_slot_valid_s2_i,
-    input  lane_mask_t             core_conv_lane_valid_s2_i,
-    input  lane_mask_t             core_conv_syndrome_s2_i,
-    input  post_word_t [SLOTS-1:0] shift_conv_word_s2_i,
-    output lane_mask_t             conv_core_parity_s2_o,
+    input  logic                        core_conv_valid_s2_i,
+    input  logic                        core_conv_parity_s2_i,
+    input  logic       [     SLOTS-1:0] core_conv_slot_valid_s2_i,
+    input  lane_mask_t                  core_conv_lane_valid_s2_i,
+    input  logic       [PERM_SLOTS-1:0] core_conv_perm_s2_i,
+    input  lane_mask_t [PERM_SLOTS-1:0] core_conv_perm_active_s2_i,
+    input  lane_mask_t                  core_conv_syndrome_s2_i,
+    input  post_word_t [     SLOTS-1:0] shift_conv_word_s2_i,
+    output lane_mask_t                  conv_core_parity_s2_o,
 
     // stage 4: committed write-backs and the last layer of an iteration
     input logic              post_conv_flip_s4_i,
@@ -39,6 +41,7 @@ module imb_convergence
 
   logic       [  OPEN-1:0] unsat_q;
   logic       [  OPEN-1:0] flip_q;
+  lane_mask_t [ SLOTS-1:0] active_s2;
   lane_mask_t              parity_s2;
   logic                    unsat_s2;
   logic                    parity_s4;
@@ -55,13 +58,23 @@ module imb_convergence
 
   assign parity_s4 = core_conv_iter_s4_i[0];
 
+  // per-input activity, as in the check processors
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_active
+    if (slot < PERM_FIRST_SLOT) begin : g_circulant
+      assign active_s2[slot] = {Z_MAX{core_conv_slot_valid_s2_i[slot]}};
+    end else begin : g_perm
+      assign active_s2[slot] = core_conv_perm_s2_i[slot-PERM_FIRST_SLOT]
+                             ? core_conv_perm_active_s2_i[slot-PERM_FIRST_SLOT]
+                             : {Z_MAX{core_conv_slot_valid_s2_i[slot]}};
+    end
+  end
+
   // syndrome of the hard decisions
   always_comb begin
     parity_s2 = core_conv_syndrome_s2_i;
     for (int unsigned slot = 0; slot < SLOTS; slot++) begin
       for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
-        parity_s2[lane] = parity_s2[lane]
-                        ^ (core_conv_slot_valid_s2_i[slot] && shift_conv_word_s2_i[slot][lane][POST_W-1]);
+        parity_s2[lane] = parity_s2[lane] ^ (active_s2[slot][lane] && shift_conv_word_s2_i[slot][lane][POST_W-1]);
       end
     end
   end

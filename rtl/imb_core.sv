@@ -1,9 +1,10 @@
 module imb_core
   import imb_pkg::*;
 (
-    input logic            clk_i,
-    input logic            rst_ni,
-    input bank_cfg_array_t store_cfg_i,
+    input logic             clk_i,
+    input logic             rst_ni,
+    input bank_cfg_array_t  store_cfg_i,
+    input bank_perm_array_t store_perm_i,
 
     // window hand-off
     input  job_desc_t                                     ingest_core_desc_i,
@@ -32,6 +33,7 @@ module imb_core
     output row_slots_t       [MB_MAX-1:0] core_osd_rows_o,
     output window_syndrome_t              core_osd_residual_o,
     output lane_mask_t                    core_osd_lane_valid_o,
+    output lane_mask_t                    core_osd_dem_active_o,
     input  logic             [ COL_W-1:0] osd_core_post_col_i,
     input  osd_result_t                   osd_core_result_i,
     input  window_syndrome_t              osd_core_patch_i,
@@ -47,109 +49,145 @@ module imb_core
     output osd_event_t                core_stats_osd_o
 );
 
+  localparam int unsigned MASK_W = NB_MAX + 1;
+
+  typedef logic [PERM_SETTING_W-1:0] perm_setting_t;
+
   // job context
-  core_job_t                                        control_core_job;
-  bank_cfg_t                                        desc_cfg;
-  core_step_t                                       control_core_step;
-  logic             [      MB_MAX-1:0][ NB_MAX-1:0] desc_mask;
-  logic             [      MB_MAX-1:0][ NB_MAX-1:0] job_mask_q;
+  core_job_t                                           control_core_job;
+  bank_cfg_t                                           desc_cfg;
+  core_step_t                                          control_core_step;
+  bank_cfg_t                                           desc_bank_cfg;
+  logic             [      MB_MAX-1:0][    MASK_W-1:0] desc_mask;
+  logic             [      MB_MAX-1:0][    MASK_W-1:0] job_mask_q;
+  logic             [      MB_MAX-1:0][PERM_SLOTS-1:0] desc_perm;
+  logic             [      MB_MAX-1:0][PERM_SLOTS-1:0] job_perm_q;
+  lane_mask_t                                          control_core_dem_lanes;
+  bank_perm_t                                          job_bank_perm;
 
   // initialization
-  core_init_t                                       init_core_status;
-  post_init_t                                       init_post_write;
+  core_init_t                                          init_core_status;
+  post_init_t                                          init_post_write;
 
   // scheduler
-  logic                                             core_sched_start;
-  logic                                             core_sched_sweep;
-  logic                                             core_sched_stop;
-  logic                                             core_sched_carry;
-  logic                                             sched_core_valid_s1;
-  logic             [       ROW_W-1:0]              sched_core_layer_s1;
-  logic             [      ITER_W-1:0]              sched_core_iter_s1;
-  logic                                             sched_core_first_s1;
-  logic                                             sched_core_last_s1;
-  logic                                             sched_core_sweep_s1;
-  logic                                             sched_core_carry_s1;
-  row_slots_t                                       sched_core_row_s1;
+  logic                                                core_sched_start;
+  logic                                                core_sched_sweep;
+  logic                                                core_sched_stop;
+  logic                                                core_sched_carry;
+  logic                                                sched_core_valid_s1;
+  logic             [       ROW_W-1:0]                 sched_core_layer_s1;
+  logic             [      ITER_W-1:0]                 sched_core_iter_s1;
+  logic                                                sched_core_first_s1;
+  logic                                                sched_core_last_s1;
+  logic                                                sched_core_sweep_s1;
+  logic                                                sched_core_carry_s1;
+  row_slots_t                                          sched_core_row_s1;
 
   // carry
-  logic             [      MB_MAX-1:0]              carry_sched_skip;
-  logic             [      MB_MAX-1:0][  SLOTS-1:0] carry_sched_valid;
-  lane_mask_t                                       conv_core_parity_s2;
+  logic             [      MB_MAX-1:0]                 carry_sched_skip;
+  logic             [      MB_MAX-1:0][     SLOTS-1:0] carry_sched_valid;
+  lane_mask_t                                          conv_core_parity_s2;
   // the last carry write is read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                             carry_core_release;
+  logic                                                carry_core_release;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             carry_core_pending;
+  logic                                                carry_core_pending;
 
   // stage 1
-  logic                                             issue_valid_s1;
-  logic             [       SLOTS-1:0][  COL_W-1:0] core_post_read_col_s1;
-  logic             [       SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s1;
-  lane_mask_t                                       syndrome_s1;
-  lane_mask_t       [    2**ROW_W-1:0]              window_rows_s1;
-  post_word_t       [       SLOTS-1:0]              post_core_read_word_s1;
+  logic                                                issue_valid_s1;
+  logic             [       SLOTS-1:0][     COL_W-1:0] core_post_read_col_s1;
+  logic             [       SLOTS-1:0][   SHIFT_W-1:0] core_shift_amount_s1;
+  lane_mask_t                                          syndrome_s1;
+  lane_mask_t       [    2**ROW_W-1:0]                 window_rows_s1;
+  post_word_t       [       SLOTS-1:0]                 post_core_read_word_s1;
+  lane_mask_t                                          dem_keep_s1;
+  logic             [  PERM_SLOTS-1:0]                 perm_s1;
+  perm_setting_t    [  PERM_SLOTS-1:0]                 perm_setting_s1;
+  lane_mask_t       [  PERM_SLOTS-1:0]                 perm_active_s1;
 
   // stage 2
-  logic                                             valid_s2_q;
-  logic                                             carry_s2_q;
-  logic             [       ROW_W-1:0]              layer_s2_q;
-  logic             [      ITER_W-1:0]              iter_s2_q;
-  logic                                             last_s2_q;
-  logic                                             sweep_s2_q;
-  row_slots_t                                       row_s2_q;
-  logic             [       SLOTS-1:0]              slot_valid_s2;
-  lane_mask_t                                       syndrome_s2_q;
-  post_word_t       [       SLOTS-1:0]              shift_cn_word_s2;
-  logic                                             core_cn_valid_s2;
-  logic                                             core_cn_clear;
+  logic                                                valid_s2_q;
+  logic                                                carry_s2_q;
+  logic             [       ROW_W-1:0]                 layer_s2_q;
+  logic             [      ITER_W-1:0]                 iter_s2_q;
+  logic                                                last_s2_q;
+  logic                                                sweep_s2_q;
+  row_slots_t                                          row_s2_q;
+  logic             [       SLOTS-1:0]                 slot_valid_s2;
+  lane_mask_t                                          syndrome_s2_q;
+  logic             [  PERM_SLOTS-1:0]                 perm_s2_q;
+  lane_mask_t       [  PERM_SLOTS-1:0]                 perm_active_s2_q;
+  post_word_t       [       SLOTS-1:0]                 shift_cn_word_s2;
+  logic                                                core_cn_valid_s2;
+  logic                                                core_cn_clear;
 
   // stage 3
-  logic                                             valid_s3_q;
-  logic             [      ITER_W-1:0]              iter_s3_q;
-  logic                                             last_s3_q;
-  logic                                             sweep_s3_q;
-  row_slots_t                                       row_s3_q;
-  logic             [         Z_W-1:0]              z_next;
+  logic                                                valid_s3_q;
+  logic             [      ITER_W-1:0]                 iter_s3_q;
+  logic                                                last_s3_q;
+  logic                                                sweep_s3_q;
+  row_slots_t                                          row_s3_q;
+  logic             [       ROW_W-1:0]                 layer_s3_q;
+  logic             [         Z_W-1:0]                 z_next;
 
   // stage 4
-  logic                                             valid_s4_q;
-  logic             [      ITER_W-1:0]              iter_s4_q;
-  logic                                             last_s4_q;
-  logic                                             sweep_s4_q;
-  row_slots_t                                       row_s4_q;
-  logic             [       SLOTS-1:0][  COL_W-1:0] core_post_wb_col_s4;
-  logic             [       SLOTS-1:0][SHIFT_W-1:0] core_shift_amount_s4;
-  logic             [       SLOTS-1:0][    Z_W-1:0] core_wrap_amount_s4_q;
-  logic             [       SLOTS-1:0]              core_post_wb_slot_valid_s4;
-  logic                                             cn_core_valid_s4;
-  delta_word_t      [       SLOTS-1:0]              cn_core_delta_s4;
-  delta_word_t      [       SLOTS-1:0]              shift_post_delta_s4;
-  logic                                             core_post_wb_valid_s4;
-  logic                                             post_core_wb_flip_s4;
-  logic                                             pipe_busy;
+  logic                                                valid_s4_q;
+  logic             [      ITER_W-1:0]                 iter_s4_q;
+  logic                                                last_s4_q;
+  logic                                                sweep_s4_q;
+  row_slots_t                                          row_s4_q;
+  logic             [       SLOTS-1:0][     COL_W-1:0] core_post_wb_col_s4;
+  logic             [       SLOTS-1:0][   SHIFT_W-1:0] core_shift_amount_s4;
+  logic             [       SLOTS-1:0][       Z_W-1:0] core_wrap_amount_s4_q;
+  logic             [       SLOTS-1:0]                 core_post_wb_slot_valid_s4;
+  logic             [  PERM_SLOTS-1:0]                 perm_s4_q;
+  perm_setting_t    [  PERM_SLOTS-1:0]                 perm_setting_s4_q;
+  lane_mask_t       [  PERM_SLOTS-1:0]                 perm_active_s4_q;
+  logic             [  PERM_SLOTS-1:0]                 perm_s3;
+  perm_setting_t    [  PERM_SLOTS-1:0]                 perm_setting_s3;
+  lane_mask_t       [  PERM_SLOTS-1:0]                 perm_active_s3;
+  logic                                                cn_core_valid_s4;
+  delta_word_t      [       SLOTS-1:0]                 cn_core_delta_s4;
+  delta_word_t      [       SLOTS-1:0]                 shift_post_delta_s4;
+  logic                                                core_post_wb_valid_s4;
+  logic                                                post_core_wb_flip_s4;
+  logic                                                pipe_busy;
 
   // verdicts
-  logic                                             conv_core_verdict_valid;
-  logic                                             conv_core_converged;
-  logic                                             conv_core_sweep;
-  logic             [      ITER_W-1:0]              conv_core_iter;
-  core_verdict_t                                    conv_control_verdict;
-  logic                                             squash_q;
-  logic                                             wb_kill;
+  logic                                                conv_core_verdict_valid;
+  logic                                                conv_core_converged;
+  logic                                                conv_core_sweep;
+  logic             [      ITER_W-1:0]                 conv_core_iter;
+  core_verdict_t                                       conv_control_verdict;
+  logic                                                squash_q;
+  logic                                                wb_kill;
 
   // post-processor
-  logic                                             osd_done;
-  logic                                             osd_solved;
-  logic             [  OSD_COST_W-1:0]              osd_cost;
-  logic             [CORRECTION_W-1:0]              osd_correction;
-  core_osd_window_t                                 osd_control_window;
-  lane_mask_t       [      MB_MAX-1:0]              osd_carry_patch;
-  logic             [       COL_W-1:0]              core_post_conf_col;
+  logic                                                osd_done;
+  logic                                                osd_solved;
+  logic             [  OSD_COST_W-1:0]                 osd_cost;
+  logic             [CORRECTION_W-1:0]                 osd_correction;
+  core_osd_window_t                                    osd_control_window;
+  lane_mask_t       [      MB_MAX-1:0]                 osd_carry_patch;
+  logic             [       COL_W-1:0]                 core_post_conf_col;
 
-  // block-column masks of the rows, held for the job
-  assign desc_cfg = store_cfg_i[ingest_core_desc_i.bank];
+  // A slot position with its permutation enable set is never a circulant slot, so its valid bit is
+  // cleared here for every unit of the core and the post-processor.
+  assign desc_bank_cfg = store_cfg_i[ingest_core_desc_i.bank];
 
+  always_comb begin
+    desc_cfg = desc_bank_cfg;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+        desc_perm[r][k] = (desc_bank_cfg.dem.nx != '0) && desc_bank_cfg.dem.perm_enable[r][k];
+        if (desc_bank_cfg.dem.perm_enable[r][k]) begin
+          desc_cfg.rows[r][PERM_FIRST_SLOT+k].valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  // block-column masks of the rows, the DEM word last, held for the job
   always_comb begin
     for (int unsigned r = 0; r < MB_MAX; r++) begin
       desc_mask[r] = '0;
@@ -160,16 +198,22 @@ module imb_core
           end
         end
       end
+      desc_mask[r][DEM_COL] = |desc_perm[r];
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       job_mask_q <= '0;
+      job_perm_q <= '0;
     end else if (control_core_step.load) begin
       job_mask_q <= desc_mask;
+      job_perm_q <= desc_perm;
     end
   end
+
+  // settings and masks of the bound bank, which never changes under a job
+  assign job_bank_perm = store_perm_i[control_core_job.desc.bank];
 
   // job state machine, confidence and post-processor passes, result token
   imb_core_control u_control (
@@ -181,6 +225,7 @@ module imb_core
       .core_control_desc_cfg_i    (desc_cfg),
       .decision_core_expired_i    (decision_core_expired_i),
       .control_core_job_o         (control_core_job),
+      .control_core_dem_lanes_o   (control_core_dem_lanes),
       .control_core_step_o        (control_core_step),
       .init_control_status_i      (init_core_status),
       .conv_control_verdict_i     (conv_control_verdict),
@@ -206,15 +251,16 @@ module imb_core
 
   // prior reads and the posterior initialization
   imb_core_init u_init (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .control_init_job_i    (control_core_job),
-      .control_init_step_i   (control_core_step),
-      .core_store_llr_req_o  (core_store_llr_req_o),
-      .store_core_llr_rdata_i(store_core_llr_rdata_i),
-      .core_init_flags_i     (ingest_core_flags_i[control_core_job.desc.window]),
-      .init_post_write_o     (init_post_write),
-      .init_core_status_o    (init_core_status)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .control_init_job_i      (control_core_job),
+      .control_init_step_i     (control_core_step),
+      .control_init_dem_lanes_i(control_core_dem_lanes),
+      .core_store_llr_req_o    (core_store_llr_req_o),
+      .store_core_llr_rdata_i  (store_core_llr_rdata_i),
+      .core_init_flags_i       (ingest_core_flags_i[control_core_job.desc.window]),
+      .init_post_write_o       (init_post_write),
+      .init_core_status_o      (init_core_status)
   );
 
   // layer scheduler
@@ -243,6 +289,7 @@ module imb_core
       .core_sched_cap_i        (control_core_job.cfg.iter_cap),
       .core_sched_mask_i       (job_mask_q),
       .core_sched_rows_i       (control_core_job.cfg.rows),
+      .core_sched_perm_i       (job_perm_q),
       .core_sched_carry_skip_i (carry_sched_skip),
       .core_sched_carry_valid_i(carry_sched_valid),
       .sched_core_valid_s1_o   (sched_core_valid_s1),
@@ -289,6 +336,25 @@ module imb_core
     assign core_shift_amount_s1[slot]  = sched_core_row_s1[slot].shift;
   end
 
+  // permutation slots of the issued row
+  always_comb begin
+    perm_s1 = '0;
+    perm_setting_s1 = '0;
+    perm_active_s1 = '0;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      if (sched_core_layer_s1 == ROW_W'(r)) begin
+        perm_s1 = job_perm_q[r];
+        for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+          perm_setting_s1[k] = job_bank_perm[r][k].setting;
+          perm_active_s1[k]  = job_bank_perm[r][k].mask & control_core_job.lane_valid & {Z_MAX{job_perm_q[r][k]}};
+        end
+      end
+    end
+  end
+
+  // A carry XORs only the committed DEM columns, so the other lanes of the DEM word enter as 0.
+  assign dem_keep_s1 = sched_core_carry_s1 ? control_core_job.cfg.dem.commit_mask : '1;
+
   // Carry issues leave the pipeline at stage 2, so they never reach the check
   // nodes, the write-back or the verdict.
   assign issue_valid_s1 = sched_core_valid_s1 && !sched_core_carry_s1;
@@ -312,6 +378,8 @@ module imb_core
       sweep_s2_q <= 1'b0;
       row_s2_q <= '0;
       syndrome_s2_q <= '0;
+      perm_s2_q <= '0;
+      perm_active_s2_q <= '0;
     end else if (sched_core_valid_s1) begin
       layer_s2_q <= sched_core_layer_s1;
       iter_s2_q <= sched_core_iter_s1;
@@ -319,6 +387,8 @@ module imb_core
       sweep_s2_q <= sched_core_sweep_s1;
       row_s2_q <= sched_core_row_s1;
       syndrome_s2_q <= syndrome_s1;
+      perm_s2_q <= perm_s1;
+      perm_active_s2_q <= perm_active_s1;
     end
   end
 
@@ -345,11 +415,13 @@ module imb_core
       last_s3_q  <= 1'b0;
       sweep_s3_q <= 1'b0;
       row_s3_q   <= '0;
+      layer_s3_q <= '0;
     end else if (valid_s2_q) begin
       iter_s3_q  <= iter_s2_q;
       last_s3_q  <= last_s2_q;
       sweep_s3_q <= sweep_s2_q;
       row_s3_q   <= row_s2_q;
+      layer_s3_q <= layer_s2_q;
     end
   end
 
@@ -373,6 +445,39 @@ module imb_core
       last_s4_q  <= last_s3_q;
       sweep_s4_q <= sweep_s3_q;
       row_s4_q   <= row_s3_q;
+    end
+  end
+
+  // Stage 4 takes the settings and masks of its row from the bank a cycle ahead, so the inverse
+  // networks start from flops.
+  always_comb begin
+    perm_s3 = '0;
+    perm_setting_s3 = '0;
+    perm_active_s3 = '0;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      if (layer_s3_q == ROW_W'(r)) begin
+        perm_s3 = job_perm_q[r];
+        for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+          perm_setting_s3[k] = job_bank_perm[r][k].setting;
+          perm_active_s3[k]  = job_bank_perm[r][k].mask & control_core_job.lane_valid & {Z_MAX{job_perm_q[r][k]}};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perm_s4_q <= '0;
+      perm_active_s4_q <= '0;
+    end else if (valid_s3_q) begin
+      perm_s4_q <= perm_s3;
+      perm_active_s4_q <= perm_active_s3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_s3_q) begin
+      perm_setting_s4_q <= perm_setting_s3;
     end
   end
 
@@ -427,12 +532,15 @@ module imb_core
       .core_post_init_col_i     (init_post_write.col),
       .core_post_init_word_i    (init_post_write.word),
       .core_post_read_col_i     (core_post_read_col_s1),
+      .core_post_read_dem_keep_i(dem_keep_s1),
       .post_core_read_word_o    (post_core_read_word_s1),
       .core_post_wb_valid_i     (core_post_wb_valid_s4),
       .core_post_wb_slot_valid_i(core_post_wb_slot_valid_s4),
       .core_post_wb_col_i       (core_post_wb_col_s4),
       .core_post_wb_delta_i     (shift_post_delta_s4),
       .post_core_wb_flip_o      (post_core_wb_flip_s4),
+      .core_post_dem_wb_slot_i  (perm_s4_q),
+      .core_post_dem_lanes_i    (control_core_dem_lanes),
       .conf_post_col_i          (core_post_conf_col),
       .post_conf_word_o         (core_conf_post_word_o)
   );
@@ -447,51 +555,60 @@ module imb_core
       .fwd_word_s1_i   (post_core_read_word_s1),
       .fwd_shift_s1_i  (core_shift_amount_s1),
       .fwd_word_s2_o   (shift_cn_word_s2),
+      .fwd_perm_s1_i   (perm_s1),
+      .fwd_setting_s1_i(perm_setting_s1),
       .inv_delta_s4_i  (cn_core_delta_s4),
       .inv_shift_s4_i  (core_shift_amount_s4),
       .inv_wrap_s4_i   (core_wrap_amount_s4_q),
       .inv_lane_valid_i(control_core_job.lane_valid),
-      .inv_delta_s4_o  (shift_post_delta_s4)
+      .inv_delta_s4_o  (shift_post_delta_s4),
+      .inv_perm_s4_i   (perm_s4_q),
+      .inv_setting_s4_i(perm_setting_s4_q),
+      .inv_active_s4_i (perm_active_s4_q)
   );
 
   imb_cn_array u_cn_array (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .norm_i                 (control_core_job.cfg.norm),
-      .core_cn_clear_i        (core_cn_clear),
-      .core_cn_valid_s2_i     (core_cn_valid_s2),
-      .core_cn_layer_s2_i     (layer_s2_q),
-      .core_cn_slot_valid_s2_i(slot_valid_s2),
-      .core_cn_lane_valid_s2_i(control_core_job.lane_valid),
-      .core_cn_syndrome_s2_i  (syndrome_s2_q),
-      .shift_cn_word_s2_i     (shift_cn_word_s2),
-      .cn_core_valid_s4_o     (cn_core_valid_s4),
-      .cn_core_delta_s4_o     (cn_core_delta_s4)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .norm_i                  (control_core_job.cfg.norm),
+      .core_cn_clear_i         (core_cn_clear),
+      .core_cn_valid_s2_i      (core_cn_valid_s2),
+      .core_cn_layer_s2_i      (layer_s2_q),
+      .core_cn_slot_valid_s2_i (slot_valid_s2),
+      .core_cn_lane_valid_s2_i (control_core_job.lane_valid),
+      .core_cn_perm_s2_i       (perm_s2_q),
+      .core_cn_perm_active_s2_i(perm_active_s2_q),
+      .core_cn_syndrome_s2_i   (syndrome_s2_q),
+      .shift_cn_word_s2_i      (shift_cn_word_s2),
+      .cn_core_valid_s4_o      (cn_core_valid_s4),
+      .cn_core_delta_s4_o      (cn_core_delta_s4)
   );
 
   imb_convergence u_convergence (
-      .clk_i                    (clk_i),
-      .rst_ni                   (rst_ni),
-      .core_conv_clear_i        (control_core_step.start),
-      .core_conv_valid_s1_i     (issue_valid_s1),
-      .core_conv_first_s1_i     (sched_core_first_s1),
-      .core_conv_parity_s1_i    (sched_core_iter_s1[0]),
-      .core_conv_valid_s2_i     (valid_s2_q),
-      .core_conv_parity_s2_i    (iter_s2_q[0]),
-      .core_conv_slot_valid_s2_i(slot_valid_s2),
-      .core_conv_lane_valid_s2_i(control_core_job.lane_valid),
-      .core_conv_syndrome_s2_i  (syndrome_s2_q),
-      .shift_conv_word_s2_i     (shift_cn_word_s2),
-      .conv_core_parity_s2_o    (conv_core_parity_s2),
-      .post_conv_flip_s4_i      (post_core_wb_flip_s4),
-      .core_conv_valid_s4_i     (valid_s4_q),
-      .core_conv_last_s4_i      (last_s4_q),
-      .core_conv_sweep_s4_i     (sweep_s4_q),
-      .core_conv_iter_s4_i      (iter_s4_q),
-      .conv_core_verdict_valid_o(conv_core_verdict_valid),
-      .conv_core_converged_o    (conv_core_converged),
-      .conv_core_sweep_o        (conv_core_sweep),
-      .conv_core_iter_o         (conv_core_iter)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .core_conv_clear_i         (control_core_step.start),
+      .core_conv_valid_s1_i      (issue_valid_s1),
+      .core_conv_first_s1_i      (sched_core_first_s1),
+      .core_conv_parity_s1_i     (sched_core_iter_s1[0]),
+      .core_conv_valid_s2_i      (valid_s2_q),
+      .core_conv_parity_s2_i     (iter_s2_q[0]),
+      .core_conv_slot_valid_s2_i (slot_valid_s2),
+      .core_conv_lane_valid_s2_i (control_core_job.lane_valid),
+      .core_conv_perm_s2_i       (perm_s2_q),
+      .core_conv_perm_active_s2_i(perm_active_s2_q),
+      .core_conv_syndrome_s2_i   (syndrome_s2_q),
+      .shift_conv_word_s2_i      (shift_cn_word_s2),
+      .conv_core_parity_s2_o     (conv_core_parity_s2),
+      .post_conv_flip_s4_i       (post_core_wb_flip_s4),
+      .core_conv_valid_s4_i      (valid_s4_q),
+      .core_conv_last_s4_i       (last_s4_q),
+      .core_conv_sweep_s4_i      (sweep_s4_q),
+      .core_conv_iter_s4_i       (iter_s4_q),
+      .conv_core_verdict_valid_o (conv_core_verdict_valid),
+      .conv_core_converged_o     (conv_core_converged),
+      .conv_core_sweep_o         (conv_core_sweep),
+      .conv_core_iter_o          (conv_core_iter)
   );
 
   // verdict to the state machine
@@ -505,6 +622,7 @@ module imb_core
   // post-processor residual and result of the window
   assign core_osd_rows_o = control_core_job.cfg.rows;
   assign core_osd_lane_valid_o = control_core_job.lane_valid;
+  assign core_osd_dem_active_o = control_core_dem_lanes;
 
   imb_core_osd u_core_osd (
       .clk_i                    (clk_i),

@@ -11,6 +11,7 @@ module imb_core_control
     input  bank_cfg_t                core_control_desc_cfg_i,
     input  logic       [WINDOWS-1:0] decision_core_expired_i,
     output core_job_t                control_core_job_o,
+    output lane_mask_t               control_core_dem_lanes_o,
     output core_step_t               control_core_step_o,
 
     // initialization and pipeline
@@ -55,6 +56,8 @@ module imb_core_control
   bank_cfg_t                         job_cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
   lane_mask_t                        job_lane_valid_q;
+  lane_mask_t                        job_dem_lanes_q;
+  lane_mask_t                        commit_dem_lanes;
   logic                              job_expired;
   logic                              job_active;
   logic                              desc_accept;
@@ -209,11 +212,25 @@ module imb_core_control
     end
   end
 
+  // DEM lanes below NX, independent of z
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_dem_lanes_q <= '0;
+    end else if (desc_accept) begin
+      for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+        job_dem_lanes_q[lane] <= (NX_W'(lane) < core_control_desc_cfg_i.dem.nx);
+      end
+    end
+  end
+
   always_comb begin
     control_core_job_o.desc = job_q;
     control_core_job_o.cfg = job_cfg_q;
     control_core_job_o.lane_valid = job_lane_valid_q;
   end
+
+  assign control_core_dem_lanes_o = job_dem_lanes_q;
+  assign commit_dem_lanes = job_q.middle ? (job_dem_lanes_q & job_cfg_q.dem.commit_mask) : job_dem_lanes_q;
 
   // end of the initialization
   assign init_done = init_control_status_i.done;
@@ -275,6 +292,8 @@ module imb_core_control
         conf_start_q.z <= job_cfg_q.geometry.z;
         conf_start_q.logicals <= job_cfg_q.logicals;
         conf_start_q.col_mask <= job_q.middle ? job_cfg_q.sliding.commit_mask : '1;
+        conf_start_q.dem <= (job_cfg_q.dem.nx != '0);
+        conf_start_q.dem_mask <= commit_dem_lanes;
       end
     end
   end
@@ -336,6 +355,8 @@ module imb_core_control
     core_osd_start_o.k = job_cfg_q.osd.k;
     core_osd_start_o.order = job_cfg_q.osd.order;
     core_osd_start_o.col_mask = job_q.middle ? job_cfg_q.sliding.commit_mask : '1;
+    core_osd_start_o.dem = (job_cfg_q.dem.nx != '0);
+    core_osd_start_o.dem_mask = commit_dem_lanes;
   end
 
   // Passes that end with a result count in their result cycle. A pass

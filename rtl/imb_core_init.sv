@@ -8,6 +8,7 @@ module imb_core_init
     input core_job_t  control_init_job_i,
     input core_step_t control_init_step_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input lane_mask_t control_init_dem_lanes_i,
 
     // prior table and the flag words of the window
     output table_req_t                  core_store_llr_req_o,
@@ -22,6 +23,9 @@ module imb_core_init
   logic                           init_req_active_q;
   logic            [   COL_W-1:0] init_req_col_q;
   logic                           init_req_last;
+  logic                           init_req_nb_last;
+  logic                           init_req_dem;
+  logic                           dem_on;
   logic                           init_req_valid;
   logic                           init_wr_valid_q;
   logic                           init_wr_last_q;
@@ -38,11 +42,13 @@ module imb_core_init
   // erasures
   logic                           erasure_on;
   erasure_source_t                req_source;
-  logic                           req_committed;
+  lane_mask_t                     req_counted;
+  lane_mask_t                     req_lanes;
   lane_mask_t                     req_flags;
   lane_mask_t                     init_erased_q;
+  lane_mask_t                     init_lanes_q;
   lane_mask_t                     init_keep;
-  logic                           init_counted_q;
+  lane_mask_t                     init_counted_q;
   logic                           init_erased_seen_q;
   logic            [     Z_W-1:0] column_erased;
   logic            [     Z_W-1:0] column_erased_q;
@@ -51,8 +57,12 @@ module imb_core_init
   post_t                          erasure_prior;
 
   // prior requests
+  // With DEM columns the walk reads the DEM word after the last circulant block-column.
+  assign dem_on = (control_init_job_i.cfg.dem.nx != '0);
   assign init_req_valid = control_init_step_i.init && init_req_active_q;
-  assign init_req_last  = (NB_W'(init_req_col_q) + 1'b1 >= control_init_job_i.cfg.geometry.nb);
+  assign init_req_dem = (init_req_col_q == COL_W'(DEM_COL));
+  assign init_req_nb_last = (NB_W'(init_req_col_q) + 1'b1 >= control_init_job_i.cfg.geometry.nb);
+  assign init_req_last = dem_on ? init_req_dem : init_req_nb_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,7 +73,7 @@ module imb_core_init
       init_req_col_q <= '0;
     end else if (init_req_valid) begin
       init_req_active_q <= !init_req_last;
-      init_req_col_q <= init_req_col_q + 1'b1;
+      init_req_col_q <= init_req_nb_last ? COL_W'(DEM_COL) : init_req_col_q + 1'b1;
     end
   end
 
@@ -77,14 +87,24 @@ module imb_core_init
   // erasure source of the requested block-column
   assign erasure_on = (control_init_job_i.cfg.erasure.flag_beats != '0);
 
+  // The DEM word counts per lane through its own commit mask and takes every lane below NX.
   always_comb begin
-    req_source = '0;
-    req_committed = 1'b0;
+    req_source  = '0;
+    req_counted = '0;
+    req_lanes   = control_init_job_i.lane_valid;
     for (int unsigned col = 0; col < NB_MAX; col++) begin
       if (init_req_col_q == COL_W'(col)) begin
-        req_source = control_init_job_i.cfg.erasure.source[col];
-        req_committed = control_init_job_i.cfg.sliding.commit_mask[col];
+        req_source  = control_init_job_i.cfg.erasure.source[col];
+        req_counted = {Z_MAX{control_init_job_i.cfg.sliding.commit_mask[col]}};
       end
+    end
+    if (init_req_dem) begin
+      req_source  = control_init_job_i.cfg.dem.source;
+      req_counted = control_init_job_i.cfg.dem.commit_mask;
+      req_lanes   = control_init_dem_lanes_i;
+    end
+    if (!control_init_job_i.desc.middle) begin
+      req_counted = '1;
     end
   end
 
@@ -100,13 +120,14 @@ module imb_core_init
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_erased_q  <= '0;
-      init_counted_q <= 1'b0;
+      init_lanes_q   <= '0;
+      init_counted_q <= '0;
     end else if (init_req_valid) begin
       for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
-        init_erased_q[lane] <= erasure_on && req_source.enable && req_flags[lane]
-                               && control_init_job_i.lane_valid[lane];
+        init_erased_q[lane] <= erasure_on && req_source.enable && req_flags[lane] && req_lanes[lane];
       end
-      init_counted_q <= !control_init_job_i.desc.middle || req_committed;
+      init_lanes_q   <= req_lanes;
+      init_counted_q <= req_counted;
     end
   end
 
@@ -127,7 +148,7 @@ module imb_core_init
   // The erased mask is registered with the request, so the table data meets a
   // single and-or level. Inactive lanes are zero, -128 is clamped in the posterior unit.
   assign erasure_prior = post_t'(control_init_job_i.cfg.erasure.prior);
-  assign init_keep = control_init_job_i.lane_valid & ~init_erased_q;
+  assign init_keep = init_lanes_q & ~init_erased_q;
 
   always_comb begin
     init_word_negative = 1'b0;
@@ -153,7 +174,7 @@ module imb_core_init
   always_comb begin
     column_erased = '0;
     for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
-      column_erased = column_erased + Z_W'(init_erased_q[lane]);
+      column_erased = column_erased + Z_W'(init_erased_q[lane] && init_counted_q[lane]);
     end
   end
 
@@ -161,7 +182,7 @@ module imb_core_init
     if (!rst_ni) begin
       column_valid_q <= 1'b0;
     end else begin
-      column_valid_q <= init_wr_valid_q && init_counted_q;
+      column_valid_q <= init_wr_valid_q;
     end
   end
 

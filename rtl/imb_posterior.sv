@@ -12,8 +12,9 @@ module imb_posterior
     input logic       [COL_W-1:0] core_post_init_col_i,
     input post_word_t             core_post_init_word_i,
 
-    // crossbar read, combinational
+    // crossbar read, combinational, with the DEM lanes a carry leaves out
     input  logic       [SLOTS-1:0][COL_W-1:0] core_post_read_col_i,
+    input  lane_mask_t                        core_post_read_dem_keep_i,
     output post_word_t [SLOTS-1:0]            post_core_read_word_o,
 
     // delta write-back in column lane order
@@ -22,6 +23,10 @@ module imb_posterior
     input  logic        [SLOTS-1:0][COL_W-1:0] core_post_wb_col_i,
     input  delta_word_t [SLOTS-1:0]            core_post_wb_delta_i,
     output logic                               post_core_wb_flip_o,
+
+    // DEM word write-back, deltas of the permutation slot positions in DEM lane order
+    input  logic       [PERM_SLOTS-1:0] core_post_dem_wb_slot_i,
+    input  lane_mask_t                  core_post_dem_lanes_i,
 
     // confidence pass read, combinational
     input  logic       [COL_W-1:0] conf_post_col_i,
@@ -35,6 +40,14 @@ module imb_posterior
   localparam post_t POST_NEG_FULL = {1'b1, {(POST_W - 1) {1'b0}}};
 
   post_word_t  [  NB_MAX-1:0]            post_q;
+  post_word_t                            dem_q;
+  post_word_t                            dem_d;
+  logic                                  dem_we;
+  logic                                  dem_init_hit;
+  logic                                  dem_commit_s4;
+  post_word_t                            dem_word_s4;
+  lane_mask_t                            dem_lane_flip_s4;
+  logic                                  dem_flip_s4;
   post_word_t  [  NB_MAX-1:0]            post_d;
   logic        [  NB_MAX-1:0]            post_we;
 
@@ -48,12 +61,22 @@ module imb_posterior
   logic        [  NB_MAX-1:0][Z_MAX-1:0] wb_lane_flip_s4;
   logic        [  NB_MAX-1:0]            wb_col_flip_s4;
 
-  // Reads see zero columns above NB_MAX, up to a power of two, so no index passes the end.
+  // Reads see the DEM word at DEM_COL and zero columns above it, up to a power of two, so no index passes
+  // the end. The crossbar takes the DEM word with its carry mask applied, which is settled from flops
+  // long before the column select.
   post_word_t  [2**COL_W-1:0]            post_padded;
-  assign post_padded = $bits(post_padded)'(post_q);
+  post_word_t  [2**COL_W-1:0]            read_padded;
+  post_word_t                            dem_read;
+
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_dem_read
+    assign dem_read[lane] = dem_q[lane] & {POST_W{core_post_read_dem_keep_i[lane]}};
+  end
+
+  assign post_padded = $bits(post_padded)'({dem_q, post_q});
+  assign read_padded = $bits(read_padded)'({dem_read, post_q});
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_read
-    assign post_core_read_word_o[slot] = post_padded[core_post_read_col_i[slot]];
+    assign post_core_read_word_o[slot] = read_padded[core_post_read_col_i[slot]];
   end
   assign post_conf_word_o = post_padded[conf_post_col_i];
 
@@ -106,7 +129,35 @@ module imb_posterior
     assign post_d[col] = init_hit[col] ? init_word : wb_word_s4[col];
   end
 
-  assign post_core_wb_flip_o = |wb_col_flip_s4;
+  // DEM word
+  // The two deltas and the posterior enter one three-input sum with a single saturation. Nine bits hold
+  // the sum, and its sign against the stored sign gives the flip.
+  assign dem_init_hit  = core_post_init_valid_i && (core_post_init_col_i == COL_W'(DEM_COL));
+  assign dem_commit_s4 = core_post_wb_valid_i && |core_post_dem_wb_slot_i && !dem_init_hit;
+
+  for (genvar lane = 0; lane < Z_MAX; lane++) begin : g_dem_lane
+    logic signed [SUM_W-1:0] sum;
+    delta_t                  delta_first;
+    delta_t                  delta_second;
+
+    assign delta_first  = core_post_wb_delta_i[PERM_FIRST_SLOT][lane]
+                        & {DELTA_W{core_post_dem_wb_slot_i[0]}};
+    assign delta_second = core_post_wb_delta_i[PERM_FIRST_SLOT+1][lane]
+                        & {DELTA_W{core_post_dem_wb_slot_i[1]}};
+    assign sum = SUM_W'(dem_q[lane]) + SUM_W'(delta_first) + SUM_W'(delta_second);
+
+    assign dem_word_s4[lane] = (sum > SUM_MAX) ? post_t'(POST_MAX)
+                             : (sum < SUM_MIN) ? POST_MIN
+                             : post_t'(sum);
+
+    assign dem_lane_flip_s4[lane] = (dem_q[lane][POST_W-1] ^ sum[SUM_W-1]) & core_post_dem_lanes_i[lane];
+  end
+
+  assign dem_flip_s4 = dem_commit_s4 && |dem_lane_flip_s4;
+  assign dem_we = dem_init_hit || dem_commit_s4;
+  assign dem_d = dem_init_hit ? init_word : dem_word_s4;
+
+  assign post_core_wb_flip_o = |wb_col_flip_s4 || dem_flip_s4;
 
   // posterior storage
   always_ff @(posedge clk_i) begin
@@ -114,6 +165,9 @@ module imb_posterior
       if (post_we[col]) begin
         post_q[col] <= post_d[col];
       end
+    end
+    if (dem_we) begin
+      dem_q <= dem_d;
     end
   end
 

@@ -5,14 +5,15 @@ module imb_scheduler
     input logic rst_ni,
 
     // job control
-    input logic                                core_sched_start_i,
-    input logic                                core_sched_sweep_i,
-    input logic                                core_sched_stop_i,
-    input logic                                core_sched_carry_i,
-    input logic       [  MB_W-1:0]             core_sched_mb_i,
-    input logic       [ITER_W-1:0]             core_sched_cap_i,
-    input logic       [MB_MAX-1:0][NB_MAX-1:0] core_sched_mask_i,
-    input row_slots_t [MB_MAX-1:0]             core_sched_rows_i,
+    input logic                                    core_sched_start_i,
+    input logic                                    core_sched_sweep_i,
+    input logic                                    core_sched_stop_i,
+    input logic                                    core_sched_carry_i,
+    input logic       [  MB_W-1:0]                 core_sched_mb_i,
+    input logic       [ITER_W-1:0]                 core_sched_cap_i,
+    input logic       [MB_MAX-1:0][      NB_MAX:0] core_sched_mask_i,
+    input row_slots_t [MB_MAX-1:0]                 core_sched_rows_i,
+    input logic       [MB_MAX-1:0][PERM_SLOTS-1:0] core_sched_perm_i,
 
     // carry sweep: retained rows and their commit-masked slot valid bits
     input logic [MB_MAX-1:0]            core_sched_carry_skip_i,
@@ -32,7 +33,9 @@ module imb_scheduler
   // The pick is made one cycle ahead and registered, so the history seen by the
   // pick holds the registered issue itself plus the D-2 issues before it.
   localparam int unsigned HISTORY = PIPE_DEPTH - 1;
-  localparam int unsigned SCORE_W = $clog2(NB_MAX + 1);
+  // block-column masks end with the bit of the DEM word
+  localparam int unsigned MASK_W = NB_MAX + 1;
+  localparam int unsigned SCORE_W = $clog2(MASK_W + 1);
 
   typedef enum logic [2:0] {
     SCHED_IDLE,
@@ -42,10 +45,10 @@ module imb_scheduler
     SCHED_CARRY
   } sched_state_e;
 
-  function automatic logic [SCORE_W-1:0] popcount(input logic [NB_MAX-1:0] bits);
+  function automatic logic [SCORE_W-1:0] popcount(input logic [MASK_W-1:0] bits);
     logic [SCORE_W-1:0] count;
     count = '0;
-    for (int unsigned i = 0; i < NB_MAX; i++) begin
+    for (int unsigned i = 0; i < MASK_W; i++) begin
       count = count + SCORE_W'(bits[i]);
     end
     return count;
@@ -56,7 +59,7 @@ module imb_scheduler
   logic         [ MB_MAX-1:0]              issued_q;
   logic         [HISTORY-1:0]              history_valid_q;
   logic         [HISTORY-1:0][  ROW_W-1:0] history_layer_q;
-  logic         [HISTORY-1:0][ NB_MAX-1:0] history_mask_q;
+  logic         [HISTORY-1:0][ MASK_W-1:0] history_mask_q;
   logic         [ ITER_W-1:0]              issue_iter_q;
   logic                                    issue_first_q;
   logic                                    issue_last_q;
@@ -71,13 +74,13 @@ module imb_scheduler
   row_slots_t   [ MB_MAX-1:0]              pick_rows;
   logic         [ MB_MAX-1:0]              row_active;
   logic         [ MB_MAX-1:0]              row_recent;
-  logic         [ NB_MAX-1:0]              recent_mask;
+  logic         [ MASK_W-1:0]              recent_mask;
   logic         [ MB_MAX-1:0]              eligible;
   logic         [ MB_MAX-1:0][SCORE_W-1:0] score;
   logic         [ MB_MAX-1:0]              pick_onehot;
   logic                                    pick_valid;
   logic         [  ROW_W-1:0]              pick_layer;
-  logic         [ NB_MAX-1:0]              pick_mask;
+  logic         [ MASK_W-1:0]              pick_mask;
   row_slots_t                              pick_row;
   logic         [ MB_MAX-1:0]              row_left;
   logic                                    pick_last;
@@ -119,8 +122,16 @@ module imb_scheduler
   end
 
   // masked slot valid bits for the carry, chosen ahead of the issue register
+  // A permutation slot position names the DEM word, so stage 1 reads it through the crossbar.
   always_comb begin
     pick_rows = core_sched_rows_i;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+        if (core_sched_perm_i[r][k]) begin
+          pick_rows[r][PERM_FIRST_SLOT+k].col = COL_W'(DEM_COL);
+        end
+      end
+    end
     if (carrying) begin
       for (int unsigned r = 0; r < MB_MAX; r++) begin
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -235,7 +246,7 @@ module imb_scheduler
       history_mask_q  <= '0;
     end else begin
       history_layer_q <= (HISTORY * ROW_W)'({history_layer_q, pick_layer});
-      history_mask_q  <= (HISTORY * NB_MAX)'({history_mask_q, pick_mask});
+      history_mask_q  <= (HISTORY * MASK_W)'({history_mask_q, pick_mask});
     end
   end
 

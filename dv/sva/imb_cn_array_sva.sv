@@ -16,13 +16,17 @@ module imb_cn_array_sva
   input logic [NORM_W-1:0]       cn_norm_s3_q,
   input logic [SLOTS-1:0]        cn_slot_valid_s3_q,
   input lane_mask_t              cn_lane_valid_s3_q,
+  input logic [PERM_SLOTS-1:0]   core_cn_perm_s2_i,
+  input lane_mask_t [PERM_SLOTS-1:0] core_cn_perm_active_s2_i,
+  input logic [PERM_SLOTS-1:0]   cn_perm_s3_q,
+  input lane_mask_t [PERM_SLOTS-1:0] cn_perm_active_s3_q,
   input layer_state_t            cn_state_word_s3
 );
 
   localparam int signed DELTA_LIMIT = 2 * MAG_MAX;
 
-  logic [SLOTS-1:0] slot_valid_s4_q;
-  lane_mask_t       lane_valid_s4_q;
+  lane_mask_t [SLOTS-1:0] active_s3;
+  lane_mask_t [SLOTS-1:0] active_s4_q;
   logic             inactive_delta_s4;
   logic             delta_range_s4;
   logic             min_order_s3;
@@ -32,16 +36,25 @@ module imb_cn_array_sva
   logic             issue_known_s2;
   logic             control_known;
 
-  // edge activity of the layer in stage 4
+  // edge activity of the layer: a circulant slot by its valid bit and z, a permutation slot by its mask
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      active_s3[slot] = cn_slot_valid_s3_q[slot] ? cn_lane_valid_s3_q : '0;
+      if ((slot >= PERM_FIRST_SLOT) && cn_perm_s3_q[slot-PERM_FIRST_SLOT]) begin
+        active_s3[slot] = cn_perm_active_s3_q[slot-PERM_FIRST_SLOT];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (cn_valid_s3_q) begin
-      slot_valid_s4_q <= cn_slot_valid_s3_q;
-      lane_valid_s4_q <= cn_lane_valid_s3_q;
+      active_s4_q <= active_s3;
     end
   end
 
   assign issue_known_s2 = !$isunknown(
-      {core_cn_layer_s2_i, core_cn_slot_valid_s2_i, core_cn_lane_valid_s2_i}
+      {core_cn_layer_s2_i, core_cn_slot_valid_s2_i, core_cn_lane_valid_s2_i, core_cn_perm_s2_i,
+       core_cn_perm_active_s2_i}
   );
   assign control_known = !$isunknown({cn_valid_s3_q, cn_core_valid_s4_o, core_cn_clear_i});
 
@@ -51,8 +64,7 @@ module imb_cn_array_sva
     delta_range_s4 = 1'b0;
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int lane = 0; lane < Z_MAX; lane++) begin
-        if (!(slot_valid_s4_q[slot] && lane_valid_s4_q[lane])
-            && (cn_core_delta_s4_o[slot][lane] != '0)) begin
+        if (!active_s4_q[slot][lane] && (cn_core_delta_s4_o[slot][lane] != '0)) begin
           inactive_delta_s4 = 1'b1;
         end
         if ((int'(cn_core_delta_s4_o[slot][lane]) > DELTA_LIMIT)
@@ -70,19 +82,22 @@ module imb_cn_array_sva
     inactive_sign_s3 = 1'b0;
     index_inactive_s3 = 1'b0;
     for (int lane = 0; lane < Z_MAX; lane++) begin
+      logic [SLOTS-1:0] lane_active;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        lane_active[slot] = active_s3[slot][lane];
+      end
       if (cn_state_word_s3[lane].min1 > cn_state_word_s3[lane].min2) begin
         min_order_s3 = 1'b1;
       end
       if (int'(cn_state_word_s3[lane].index) >= SLOTS) begin
         index_range_s3 = 1'b1;
       end
-      if ((cn_state_word_s3[lane].signs & ~(cn_slot_valid_s3_q
-                                            & {SLOTS{cn_lane_valid_s3_q[lane]}})) != '0) begin
+      if ((cn_state_word_s3[lane].signs & ~lane_active) != '0) begin
         inactive_sign_s3 = 1'b1;
       end
-      if (cn_lane_valid_s3_q[lane] && (cn_slot_valid_s3_q != '0)
+      if ((lane_active != '0)
           && ((int'(cn_state_word_s3[lane].index) >= SLOTS)
-              || !cn_slot_valid_s3_q[cn_state_word_s3[lane].index])) begin
+              || !lane_active[cn_state_word_s3[lane].index])) begin
         index_inactive_s3 = 1'b1;
       end
     end
@@ -100,6 +115,13 @@ module imb_cn_array_sva
   a_norm_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cn_valid_s3_q |-> ((cn_norm_s3_q >= NORM_W'(1)) && (cn_norm_s3_q <= NORM_W'(16))));
+
+  // a permutation slot connects only check lanes below z
+  for (genvar k = 0; k < PERM_SLOTS; k++) begin : g_perm
+    a_perm_lanes_below_z :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_cn_valid_s2_i && core_cn_perm_s2_i[k] |-> ((core_cn_perm_active_s2_i[k] & ~core_cn_lane_valid_s2_i) == '0));
+  end
 
   a_inputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) core_cn_valid_s2_i |-> issue_known_s2);

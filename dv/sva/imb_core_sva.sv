@@ -3,7 +3,8 @@ module imb_core_sva
 (
     input logic            clk_i,
     input logic            rst_ni,
-    input bank_cfg_array_t store_cfg_i,
+    input bank_cfg_array_t  store_cfg_i,
+    input bank_perm_array_t store_perm_i,
 
     // ports of the core
     input job_desc_t                                     ingest_core_desc_i,
@@ -77,7 +78,12 @@ module imb_core_sva
     input bank_cfg_t job_cfg_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic      post_core_wb_flip_s4,
-    input logic      osd_done
+    input logic      osd_done,
+
+    // DEM columns
+    input lane_mask_t                  control_core_dem_lanes,
+    input logic       [PERM_SLOTS-1:0] perm_s4_q,
+    input lane_mask_t                  core_osd_dem_active_o
 );
 
   localparam int unsigned AGE_W = $clog2(PIPE_DEPTH + 1);
@@ -85,6 +91,52 @@ module imb_core_sva
   localparam logic [3:0] ABORT_LIMIT = 4'd8;
 
   typedef logic [AGE_W-1:0] age_t;
+  typedef logic [BENES_N-1:0][BENES_LOG-1:0] lane_index_t;
+
+  // bank as the job holds it: an enabled permutation position is never a circulant slot
+  function automatic bank_cfg_t circulant_cfg(input bank_cfg_t cfg);
+    bank_cfg_t result;
+    result = cfg;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+        if (cfg.dem.perm_enable[r][k]) begin
+          result.rows[r][PERM_FIRST_SLOT+k].valid = 1'b0;
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic lane_mask_t dem_lane_mask(input logic [NX_W-1:0] nx);
+    lane_mask_t mask;
+    for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+      mask[lane] = (lane < int'(nx));
+    end
+    return mask;
+  endfunction
+
+  // source DEM lane of every check lane through the forward network
+  function automatic lane_index_t dem_sources(input logic [PERM_SETTING_W-1:0] setting);
+    lane_index_t lanes;
+    for (int unsigned lane = 0; lane < BENES_N; lane++) begin
+      lanes[lane] = BENES_LOG'(lane);
+    end
+    for (int unsigned stage = 0; stage < BENES_STAGES; stage++) begin
+      int unsigned distance;
+      distance = (stage < BENES_LOG) ? stage : 2 * BENES_LOG - 2 - stage;
+      for (int unsigned switch_index = 0; switch_index < BENES_N / 2; switch_index++) begin
+        if (setting[stage*(BENES_N/2)+switch_index]) begin
+          int unsigned low;
+          logic [BENES_LOG-1:0] held;
+          low = ((switch_index >> distance) << (distance + 1)) | (switch_index & ((1 << distance) - 1));
+          held = lanes[low];
+          lanes[low] = lanes[low+(1<<distance)];
+          lanes[low+(1<<distance)] = held;
+        end
+      end
+    end
+    return lanes;
+  endfunction
 
   function automatic post_t saturate(input int value);
     if (value > POST_MAX) begin
@@ -130,6 +182,9 @@ module imb_core_sva
 
   // shadow posteriors
   post_word_t  [   NB_MAX-1:0]             shadow_q;
+  post_word_t                              dem_shadow_q;
+  logic                                    dem_shadow_known_q;
+  logic                                    dem_inactive_delta;
   logic        [   NB_MAX-1:0]             shadow_known_q;
   logic                                    token_check_q;
   logic                                    syndrome_ok_q;
@@ -265,7 +320,7 @@ module imb_core_sva
   // the held configuration equals the bound bank while the job is decoded
   a_job_cfg_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    decoding |-> (job_cfg_q == store_cfg_i[job_q.bank]));
+    decoding |-> (job_cfg_q == circulant_cfg(store_cfg_i[job_q.bank])));
 
   // no write-back flips a lane in the cycle a job is taken, so the registered flip of the
   // convergence unit loses nothing at its clear
@@ -397,6 +452,58 @@ module imb_core_sva
     end
   end
 
+  // DEM word: both permutation slots of a row in one sum
+  always_ff @(posedge clk_i) begin
+    if (post_init_valid && (post_init_col == COL_W'(DEM_COL))) begin
+      for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+        dem_shadow_q[lane] <= saturate(int'(post_init_word[lane]));
+      end
+    end else if (core_post_wb_valid_s4 && (perm_s4_q != '0)) begin
+      for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+        int sum;
+        sum = int'(dem_shadow_q[lane]);
+        for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+          if (perm_s4_q[k]) begin
+            sum = sum + int'(shift_post_delta_s4[PERM_FIRST_SLOT+k][lane]);
+          end
+        end
+        dem_shadow_q[lane] <= saturate(sum);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dem_shadow_known_q <= 1'b0;
+    end else if (post_init_valid && (post_init_col == COL_W'(DEM_COL))) begin
+      dem_shadow_known_q <= 1'b1;
+    end
+  end
+
+  a_dem_shadow_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (core_post_conf_col == COL_W'(DEM_COL)) && dem_shadow_known_q |-> (core_conf_post_word_o == dem_shadow_q));
+
+  // no delta reaches a DEM column at or above NX
+  always_comb begin
+    dem_inactive_delta = 1'b0;
+    for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+      for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
+        if (perm_s4_q[k] && !control_core_dem_lanes[lane] && (shift_post_delta_s4[PERM_FIRST_SLOT+k][lane] != '0)) begin
+          dem_inactive_delta = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_dem_inactive_delta :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) core_post_wb_valid_s4 |-> !dem_inactive_delta);
+
+  a_dem_active_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decoding |-> (core_osd_dem_active_o == control_core_dem_lanes)
+                 && (control_core_dem_lanes == dem_lane_mask(job_cfg_q.dem.nx)));
+
   a_shadow_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (core_post_conf_col < COL_W'(NB_MAX)) && shadow_known_q[core_post_conf_col]
@@ -424,9 +531,13 @@ module imb_core_sva
         bank_cfg_t cfg;
         /* verilator lint_on UNUSEDSIGNAL */
         logic      ok;
-        cfg = store_cfg_i[core_decision_token_o.bank];
+        cfg = circulant_cfg(store_cfg_i[core_decision_token_o.bank]);
         ok  = 1'b1;
         for (int unsigned r = 0; r < MB_MAX; r++) begin
+          lane_index_t [PERM_SLOTS-1:0] sources;
+          for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+            sources[k] = dem_sources(store_perm_i[core_decision_token_o.bank][r][k].setting);
+          end
           for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
             if ((r < int'(cfg.geometry.mb)) && (lane < int'(cfg.geometry.z))) begin
               logic parity;
@@ -436,6 +547,13 @@ module imb_core_sva
                   parity = parity ^ shadow_q[cfg.rows[r][slot].col]
                                             [(lane + int'(cfg.rows[r][slot].shift)) % int'(cfg.geometry.z)]
                                             [POST_W-1];
+                end
+              end
+              for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+                if ((cfg.dem.nx != '0) && cfg.dem.perm_enable[r][k]
+                    && store_perm_i[core_decision_token_o.bank][r][k].mask[lane]
+                    && (int'(sources[k][lane]) < Z_MAX)) begin
+                  parity = parity ^ dem_shadow_q[sources[k][lane]][POST_W-1];
                 end
               end
               ok = ok && !parity;
@@ -467,7 +585,8 @@ module imb_core_sva
   logic                 osd_result_taken;
   logic                 osd_expired;
 
-  assign osd_due = OSD_AGE_W'(OSD_FIXED_CYCLES) + OSD_AGE_W'(core_osd_start_o.nb) + OSD_AGE_W'(core_osd_start_o.k)
+  assign osd_due = OSD_AGE_W'(OSD_FIXED_CYCLES) + OSD_AGE_W'(core_osd_start_o.nb) + OSD_AGE_W'(core_osd_start_o.dem)
+                 + OSD_AGE_W'(core_osd_start_o.k)
                  + OSD_AGE_W'(((int'(core_osd_start_o.k) + OSD_GROUP - 1) >> $clog2(
       OSD_GROUP
   )) * 2);
@@ -533,7 +652,11 @@ module imb_core_sva
                                && (core_osd_start_o.k == job_cfg_q.osd.k)
                                && (core_osd_start_o.order == job_cfg_q.osd.order)
                                && (core_osd_start_o.col_mask
-                                   == (job_q.middle ? job_cfg_q.sliding.commit_mask : '1)));
+                                   == (job_q.middle ? job_cfg_q.sliding.commit_mask : '1))
+                               && (core_osd_start_o.dem == (job_cfg_q.dem.nx != '0))
+                               && (core_osd_start_o.dem_mask
+                                   == (dem_lane_mask(job_cfg_q.dem.nx)
+                                       & (job_q.middle ? job_cfg_q.dem.commit_mask : '1))));
 
   a_osd_result_due :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -689,9 +812,16 @@ module imb_core_sva
         int unsigned r;
         int unsigned z;
         logic        ok;
+        lane_index_t [PERM_SLOTS-1:0] sources;
         r  = int'(core_ingest_carry_o.row) + int'(carry_first);
         z  = int'(job_cfg_q.geometry.z);
         ok = (r < MB_MAX);
+        sources = '0;
+        if (r < MB_MAX) begin
+          for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+            sources[k] = dem_sources(store_perm_i[job_q.bank][r][k].setting);
+          end
+        end
         for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
           logic parity;
           parity = 1'b0;
@@ -703,6 +833,13 @@ module imb_core_sva
                 parity = parity ^ shadow_q[job_cfg_q.rows[r][slot].col]
                                           [(lane + int'(job_cfg_q.rows[r][slot].shift)) % z]
                                           [POST_W-1];
+              end
+            end
+            for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+              if ((job_cfg_q.dem.nx != '0) && job_cfg_q.dem.perm_enable[r][k]
+                  && store_perm_i[job_q.bank][r][k].mask[lane] && (int'(sources[k][lane]) < Z_MAX)
+                  && job_cfg_q.dem.commit_mask[sources[k][lane]]) begin
+                parity = parity ^ dem_shadow_q[sources[k][lane]][POST_W-1];
               end
             end
             if (osd_solved_q) begin
@@ -723,7 +860,10 @@ module imb_core_sva
   a_conf_col_mask :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_conf_start_o.valid
-    |-> (core_conf_start_o.col_mask == (job_q.middle ? job_cfg_q.sliding.commit_mask : '1)));
+    |-> (core_conf_start_o.col_mask == (job_q.middle ? job_cfg_q.sliding.commit_mask : '1))
+        && (core_conf_start_o.dem == (job_cfg_q.dem.nx != '0))
+        && (core_conf_start_o.dem_mask
+            == (dem_lane_mask(job_cfg_q.dem.nx) & (job_q.middle ? job_cfg_q.dem.commit_mask : '1))));
 
   // attempt accumulator
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -793,11 +933,18 @@ module imb_core_sva
   function automatic lane_mask_t erased_lanes(input bank_cfg_t cfg, input flag_words_t flags,
                                               input logic [COL_W-1:0] col, input lane_mask_t lane_valid);
     erasure_source_t source;
-    source = cfg.erasure.source[col];
+    lane_mask_t      lanes;
+    if (col == COL_W'(DEM_COL)) begin
+      source = cfg.dem.source;
+      lanes  = dem_lane_mask(cfg.dem.nx);
+    end else begin
+      source = cfg.erasure.source[col];
+      lanes  = lane_valid;
+    end
     if ((cfg.erasure.flag_beats == '0) || !source.enable || (int'(source.word) >= FW_MAX)) begin
       return '0;
     end
-    return flags[source.word] & lane_valid;
+    return flags[source.word] & lanes;
   endfunction
 
   function automatic post_word_t merged_word(input logic [LLR_ROW_W-1:0] rdata, input lane_mask_t erased,
@@ -826,7 +973,7 @@ module imb_core_sva
   logic       [   COL_W-1:0] prior_col_q;
   lane_mask_t                prior_erased_q;
   lane_mask_t                prior_lane_valid_q;
-  logic                      prior_counted_q;
+  lane_mask_t                prior_counted_q;
   post_t                     prior_value_q;
   logic                      window_erased_seen_q;
   logic       [ERASED_W-1:0] window_erased_q;
@@ -839,7 +986,7 @@ module imb_core_sva
       prior_col_q <= '0;
       prior_erased_q <= '0;
       prior_lane_valid_q <= '0;
-      prior_counted_q <= 1'b0;
+      prior_counted_q <= '0;
       prior_value_q <= '0;
     end else begin
       prior_check_q <= core_store_llr_req_o.valid;
@@ -847,8 +994,11 @@ module imb_core_sva
         prior_col_q <= core_store_llr_req_o.col;
         prior_erased_q <= erased_lanes(job_cfg_q, ingest_core_flags_i[job_q.window], core_store_llr_req_o.col,
                                        control_core_job.lane_valid);
-        prior_lane_valid_q <= control_core_job.lane_valid;
-        prior_counted_q <= !job_q.middle || job_cfg_q.sliding.commit_mask[core_store_llr_req_o.col];
+        prior_lane_valid_q <= (core_store_llr_req_o.col == COL_W'(DEM_COL))
+                            ? dem_lane_mask(job_cfg_q.dem.nx) : control_core_job.lane_valid;
+        prior_counted_q <= (core_store_llr_req_o.col == COL_W'(DEM_COL))
+                         ? (job_q.middle ? job_cfg_q.dem.commit_mask : '1)
+                         : {Z_MAX{!job_q.middle || job_cfg_q.sliding.commit_mask[core_store_llr_req_o.col]}};
         prior_value_q <= post_t'(job_cfg_q.erasure.prior);
       end
     end
@@ -871,9 +1021,7 @@ module imb_core_sva
       window_erased_q <= '0;
     end else if (prior_check_q) begin
       window_erased_seen_q <= window_erased_seen_q || (prior_erased_q != '0);
-      if (prior_counted_q) begin
-        window_erased_q <= window_erased_q + ERASED_W'($countones(prior_erased_q));
-      end
+      window_erased_q <= window_erased_q + ERASED_W'($countones(prior_erased_q & prior_counted_q));
     end
   end
 

@@ -140,8 +140,36 @@ module imb_formal_core_mirror_sva
     input table_req_t                                   core_store_llr_req_o,
     input logic             [LLR_ROW_W-1:0]             store_core_llr_rdata_i,
     input flag_words_t      [  WINDOWS-1:0]             ingest_core_flags_i,
-    input post_init_t                                   init_post_write
+    input post_init_t                                   init_post_write,
+    input bank_perm_array_t                             store_perm_i,
+    input post_word_t                                   post_dem_q,
+    input logic                                         post_dem_we
 );
+
+  typedef logic [BENES_N-1:0][BENES_LOG-1:0] lane_index_t;
+
+  // source DEM lane of every check lane through the forward network
+  function automatic lane_index_t dem_sources(input logic [PERM_SETTING_W-1:0] setting);
+    lane_index_t lanes;
+    for (int unsigned lane = 0; lane < BENES_N; lane++) begin
+      lanes[lane] = BENES_LOG'(lane);
+    end
+    for (int unsigned stage = 0; stage < BENES_STAGES; stage++) begin
+      int unsigned distance;
+      distance = (stage < BENES_LOG) ? stage : 2 * BENES_LOG - 2 - stage;
+      for (int unsigned switch_index = 0; switch_index < BENES_N / 2; switch_index++) begin
+        if (setting[stage*(BENES_N/2)+switch_index]) begin
+          int unsigned low;
+          logic [BENES_LOG-1:0] held;
+          low = ((switch_index >> distance) << (distance + 1)) | (switch_index & ((1 << distance) - 1));
+          held = lanes[low];
+          lanes[low] = lanes[low+(1<<distance)];
+          lanes[low+(1<<distance)] = held;
+        end
+      end
+    end
+    return lanes;
+  endfunction
 
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
@@ -173,6 +201,7 @@ module imb_formal_core_mirror_sva
   bank_cfg_t                     decode_cfg;
   logic      [CARRY_COUNT_W-1:0] decode_carry_rows;
   lane_mask_t                    decode_lanes;
+  lane_mask_t                    decode_dem_lanes;
   logic      [       NB_MAX-1:0] decode_columns;
   logic      [       NB_MAX-1:0] col_mask_expected;
 
@@ -258,6 +287,7 @@ module imb_formal_core_mirror_sva
   always_comb begin
     for (int lane = 0; lane < Z_MAX; lane++) begin
       decode_lanes[lane] = (Z_W'(lane) < decode_cfg.geometry.z);
+      decode_dem_lanes[lane] = (NX_W'(lane) < decode_cfg.dem.nx);
     end
     for (int col = 0; col < NB_MAX; col++) begin
       decode_columns[col] = (NB_W'(col) < decode_cfg.geometry.nb);
@@ -294,17 +324,33 @@ module imb_formal_core_mirror_sva
   always_comb begin
     syndrome_match = 1'b1;
     for (int row = 0; row < MB_MAX; row++) begin
+      lane_index_t [PERM_SLOTS-1:0] sources;
+      for (int k = 0; k < PERM_SLOTS; k++) begin
+        sources[k] = dem_sources(store_perm_i[core_decision_token_o.bank][row][k].setting);
+      end
       for (int lane = 0; lane < Z_MAX; lane++) begin
         logic parity;
         parity = token_syndrome[row][lane];
         for (int slot = 0; slot < SLOTS; slot++) begin
           int unsigned column_lane;
+          logic        circulant;
           column_lane = lane + int'(token_cfg.rows[row][slot].shift);
           if (column_lane >= int'(token_cfg.geometry.z)) begin
             column_lane = column_lane - int'(token_cfg.geometry.z);
           end
-          if (token_cfg.rows[row][slot].valid && (column_lane < Z_MAX)) begin
+          circulant = token_cfg.rows[row][slot].valid;
+          if ((slot >= PERM_FIRST_SLOT) && token_cfg.dem.perm_enable[row][slot-PERM_FIRST_SLOT]) begin
+            circulant = 1'b0;
+          end
+          if (circulant && (column_lane < Z_MAX)) begin
             parity ^= post_q[token_cfg.rows[row][slot].col][column_lane][POST_W-1];
+          end
+        end
+        for (int k = 0; k < PERM_SLOTS; k++) begin
+          if ((token_cfg.dem.nx != '0) && token_cfg.dem.perm_enable[row][k]
+              && store_perm_i[core_decision_token_o.bank][row][k].mask[lane]
+              && (int'(sources[k][lane]) < Z_MAX)) begin
+            parity ^= post_dem_q[sources[k][lane]][POST_W-1];
           end
         end
         if ((row < int'(token_cfg.geometry.mb)) && (lane < int'(token_cfg.geometry.z)) && parity) begin
@@ -410,7 +456,7 @@ module imb_formal_core_mirror_sva
 
   a_post_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_hold |-> ((post_we & code_columns) == '0));
+    core_hold |-> ((post_we & code_columns) == '0) && !post_dem_we);
 
   // a pass abandoned by a timeout never ends as the next pass starts
   a_conf_result_apart :
@@ -419,6 +465,8 @@ module imb_formal_core_mirror_sva
 
   // initial posterior, checked against the table data that comes with the write
   erasure_source_t            prior_source;
+  logic                       prior_dem;
+  lane_mask_t                 prior_request_lanes;
   logic                       prior_check_q;
   logic       [    COL_W-1:0] prior_col_q;
   lane_mask_t                 prior_erased_q;
@@ -426,7 +474,9 @@ module imb_formal_core_mirror_sva
   post_t                      prior_value_q;
   post_word_t                 prior_word;
 
-  assign prior_source = decode_cfg.erasure.source[core_store_llr_req_o.col];
+  assign prior_dem = (core_store_llr_req_o.col == COL_W'(DEM_COL));
+  assign prior_source = prior_dem ? decode_cfg.dem.source : decode_cfg.erasure.source[core_store_llr_req_o.col];
+  assign prior_request_lanes = prior_dem ? decode_dem_lanes : decode_lanes;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -442,9 +492,9 @@ module imb_formal_core_mirror_sva
         prior_erased_q <= '0;
         if ((decode_cfg.erasure.flag_beats != '0) && prior_source.enable
             && (int'(prior_source.word) < FW_MAX)) begin
-          prior_erased_q <= ingest_core_flags_i[decode_window_q][prior_source.word] & decode_lanes;
+          prior_erased_q <= ingest_core_flags_i[decode_window_q][prior_source.word] & prior_request_lanes;
         end
-        prior_lanes_q <= decode_lanes;
+        prior_lanes_q <= prior_request_lanes;
         prior_value_q <= post_t'(decode_cfg.erasure.prior);
       end
     end
@@ -552,7 +602,8 @@ module imb_formal_osd_mirror_sva
     input osd_result_t                              osd_core_result_o,
     input osd_event_t                               osd_core_event_o,
     input osd_group_t                               select_build_group,
-    input logic             [ K_MAX-1:0]            sweep_build_winner
+    input logic             [ K_MAX-1:0]            sweep_build_winner,
+    input bank_view_array_t                         store_osd_view_i
 );
 
   localparam int unsigned AGE_W = CYCLES_W;
@@ -563,6 +614,7 @@ module imb_formal_osd_mirror_sva
   logic             [   AGE_W-1:0]        bound_q;
   logic             [    MB_W-1:0]        pass_mb_q;
   logic             [     Z_W-1:0]        pass_z_q;
+  logic                                   pass_bank_q;
   logic             [ GROUP_W-1:0]        group_count_q;
   logic             [   K_MAX-1:0]        cand_valid_q;
   logic             [   K_MAX-1:0][COL_W-1:0] cand_col_q;
@@ -578,13 +630,16 @@ module imb_formal_osd_mirror_sva
       bound_q <= '0;
       pass_mb_q <= '0;
       pass_z_q <= '0;
+      pass_bank_q <= 1'b0;
     end else if (core_osd_start_i.valid) begin
       pending_q <= 1'b1;
       age_q <= AGE_W'(1);
-      bound_q <= AGE_W'(OSD_FIXED_CYCLES + int'(core_osd_start_i.nb) + int'(core_osd_start_i.k)
+      bound_q <= AGE_W'(OSD_FIXED_CYCLES + int'(core_osd_start_i.nb) + int'(core_osd_start_i.dem)
+                        + int'(core_osd_start_i.k)
                         + 2 * ((int'(core_osd_start_i.k) + OSD_GROUP - 1) / OSD_GROUP));
       pass_mb_q <= core_osd_start_i.mb;
       pass_z_q <= core_osd_start_i.z;
+      pass_bank_q <= core_osd_start_i.bank;
     end else if (core_osd_abort_i || osd_core_result_o.valid) begin
       pending_q <= 1'b0;
       age_q <= '0;
@@ -640,6 +695,19 @@ module imb_formal_osd_mirror_sva
         end
       end
     end
+
+    // DEM candidates through the column view of the bank
+    for (int position = 0; position < K_MAX; position++) begin
+      if (sweep_build_winner[position] && cand_valid_q[position] && (cand_col_q[position] == COL_W'(DEM_COL))) begin
+        for (int edge_index = 0; edge_index < COL_WEIGHT_MAX; edge_index++) begin
+          dem_edge_t dem_edge;
+          dem_edge = store_osd_view_i[pass_bank_q][cand_lane_q[position]][edge_index];
+          if (dem_edge.valid && (MB_W'(dem_edge.row) < pass_mb_q)) begin
+            winner_syndrome[dem_edge.row][dem_edge.lane] ^= 1'b1;
+          end
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -676,6 +744,8 @@ bind imb_decision imb_formal_decision_mirror_sva u_formal_decision_mirror_sva (.
 bind imb_core imb_formal_core_mirror_sva u_formal_core_mirror_sva (
     .*,
     .post_q(u_posterior.post_q),
+    .post_dem_q(u_posterior.dem_q),
+    .post_dem_we(u_posterior.dem_we),
     .core_idle(u_control.state_q == imb_pkg::CORE_IDLE),
     .sched_idle(u_scheduler.state_q == 2'd0),
     .sched_history_valid(|u_scheduler.history_valid_q),

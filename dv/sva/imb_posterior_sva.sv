@@ -15,7 +15,11 @@ module imb_posterior_sva
   input logic                                post_core_wb_flip_o,
   input logic        [ COL_W-1:0]            conf_post_col_i,
   input post_word_t                          post_conf_word_o,
-  input post_word_t  [NB_MAX-1:0]            post_q
+  input post_word_t  [NB_MAX-1:0]            post_q,
+  input logic        [PERM_SLOTS-1:0]        core_post_dem_wb_slot_i,
+  input lane_mask_t                          core_post_dem_lanes_i,
+  input lane_mask_t                          core_post_read_dem_keep_i,
+  input post_word_t                          dem_q
 );
 
   localparam int unsigned CALC_W = POST_W + 2;
@@ -29,6 +33,12 @@ module imb_posterior_sva
   logic                    flip_known_s4;
   logic       [NB_MAX-1:0] col_neg_full;
   post_word_t [NB_MAX-1:0] post_model_q;
+  logic                    dem_init_hit;
+  logic                    dem_loaded_q;
+  logic                    dem_neg_full;
+  post_word_t              dem_keep_word;
+  post_word_t              dem_expected_s4;
+  post_word_t              dem_model_q;
   logic                    model_valid_q;
 
   // four-state arithmetic, so an unknown lane stays unknown in the reference
@@ -42,9 +52,11 @@ module imb_posterior_sva
     return post_t'(value);
   endfunction
 
+  logic flip_circulant_s4;
+
   // reference write-back
   always_comb begin
-    flip_expected_s4 = 1'b0;
+    flip_circulant_s4 = 1'b0;
     for (int lane = 0; lane < Z_MAX; lane++) begin
       init_expected[lane] = clamp(CALC_W'(core_post_init_word_i[lane]));
     end
@@ -57,10 +69,32 @@ module imb_posterior_sva
           for (int lane = 0; lane < Z_MAX; lane++) begin
             wb_expected_s4[col][lane] =
               clamp(CALC_W'(post_q[col][lane]) + CALC_W'(core_post_wb_delta_i[slot][lane]));
-            flip_expected_s4 = flip_expected_s4
-                             | (post_q[col][lane][POST_W-1] ^ wb_expected_s4[col][lane][POST_W-1]);
+            flip_circulant_s4 = flip_circulant_s4
+                              | (post_q[col][lane][POST_W-1] ^ wb_expected_s4[col][lane][POST_W-1]);
           end
         end
+      end
+    end
+  end
+
+  // DEM word: one saturation for the posterior and both deltas
+  always_comb begin
+    dem_init_hit = core_post_init_valid_i && (core_post_init_col_i == COL_W'(DEM_COL));
+    dem_expected_s4 = dem_q;
+    flip_expected_s4 = flip_circulant_s4;
+    if (core_post_wb_valid_i && (core_post_dem_wb_slot_i != '0) && !dem_init_hit) begin
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        logic signed [CALC_W-1:0] sum;
+        sum = CALC_W'(dem_q[lane]);
+        for (int k = 0; k < PERM_SLOTS; k++) begin
+          if (core_post_dem_wb_slot_i[k]) begin
+            sum = sum + CALC_W'(core_post_wb_delta_i[PERM_FIRST_SLOT+k][lane]);
+          end
+        end
+        dem_expected_s4[lane] = clamp(sum);
+        flip_expected_s4 = flip_expected_s4
+                         | (core_post_dem_lanes_i[lane]
+                            & (dem_q[lane][POST_W-1] ^ dem_expected_s4[lane][POST_W-1]));
       end
     end
   end
@@ -77,13 +111,28 @@ module imb_posterior_sva
     end
   end
 
+  always_comb begin
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      dem_keep_word[lane] = core_post_read_dem_keep_i[lane] ? dem_q[lane] : '0;
+    end
+  end
+
+  always_comb begin
+    dem_neg_full = 1'b0;
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      dem_neg_full = dem_neg_full | (dem_q[lane] === POST_NEG_FULL);
+    end
+  end
+
   // columns written since reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       col_loaded_q  <= '0;
+      dem_loaded_q  <= 1'b0;
       model_valid_q <= 1'b0;
     end else begin
       col_loaded_q  <= col_loaded_q | init_hit;
+      dem_loaded_q  <= dem_loaded_q | dem_init_hit;
       model_valid_q <= 1'b1;
     end
   end
@@ -94,12 +143,13 @@ module imb_posterior_sva
     for (int col = 0; col < NB_MAX; col++) begin
       post_model_q[col] <= init_hit[col] ? init_expected : wb_expected_s4[col];
     end
+    dem_model_q <= dem_init_hit ? init_expected : dem_expected_s4;
   end
 
   // interface rules
   a_init_col_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    core_post_init_valid_i |-> core_post_init_col_i < COL_W'(NB_MAX))
+    core_post_init_valid_i |-> core_post_init_col_i <= COL_W'(DEM_COL))
   else $error("posterior: initialization column out of range");
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
@@ -137,9 +187,14 @@ module imb_posterior_sva
       |-> post_core_read_word_o[slot] === post_q[core_post_read_col_i[slot]])
     else $error("posterior: crossbar slot %0d returned the wrong column", slot);
 
+    a_read_dem :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      core_post_read_col_i[slot] == COL_W'(DEM_COL) |-> post_core_read_word_o[slot] === dem_keep_word)
+    else $error("posterior: crossbar slot %0d did not return the DEM word", slot);
+
     a_read_past_end :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      core_post_read_col_i[slot] >= COL_W'(NB_MAX) |-> post_core_read_word_o[slot] === '0)
+      core_post_read_col_i[slot] > COL_W'(DEM_COL) |-> post_core_read_word_o[slot] === '0)
     else $error("posterior: crossbar slot %0d past the last column is not zero", slot);
   end
 
@@ -148,9 +203,14 @@ module imb_posterior_sva
     conf_post_col_i < COL_W'(NB_MAX) |-> post_conf_word_o === post_q[conf_post_col_i])
   else $error("posterior: confidence read returned the wrong column");
 
+  a_conf_dem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_post_col_i == COL_W'(DEM_COL) |-> post_conf_word_o === dem_q)
+  else $error("posterior: confidence read did not return the DEM word");
+
   a_conf_past_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conf_post_col_i >= COL_W'(NB_MAX) |-> post_conf_word_o === '0)
+    conf_post_col_i > COL_W'(DEM_COL) |-> post_conf_word_o === '0)
   else $error("posterior: confidence read past the last column is not zero");
 
   // storage updates
@@ -165,6 +225,14 @@ module imb_posterior_sva
       col_loaded_q[col] |-> !col_neg_full[col])
     else $error("posterior: column %0d holds -128", col);
   end
+
+  a_dem_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) model_valid_q |-> dem_q === dem_model_q)
+  else $error("posterior: the DEM word does not hold its expected value");
+
+  a_dem_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dem_loaded_q |-> !dem_neg_full)
+  else $error("posterior: the DEM word holds -128");
 
   // hard-decision flips
   a_flip :

@@ -22,6 +22,8 @@ module tb_cn_array;
     int unsigned size;
     logic [SLOTS-1:0] slots;
     lane_mask_t lanes;
+    logic [PERM_SLOTS-1:0] perm;
+    lane_mask_t [PERM_SLOTS-1:0] perm_lanes;
     lane_mask_t syndrome;
     bit state_valid;
     slot_word_t word;
@@ -57,6 +59,11 @@ module tb_cn_array;
   logic        [ ROW_W-1:0] layer_s2;
   logic        [ SLOTS-1:0] slot_valid_s2;
   lane_mask_t               lane_valid_s2;
+  logic [PERM_SLOTS-1:0]    perm_s2;
+  lane_mask_t [PERM_SLOTS-1:0] perm_active_s2;
+  // permutation slots of the layers of the current job, none unless a test sets them
+  logic [PERM_SLOTS-1:0]    layer_perm[MB_MAX];
+  lane_mask_t [PERM_SLOTS-1:0] layer_perm_lanes[MB_MAX];
   lane_mask_t               syndrome_s2;
   slot_word_t               word_s2;
   logic                     valid_s4;
@@ -71,6 +78,8 @@ module tb_cn_array;
       .core_cn_layer_s2_i     (layer_s2),
       .core_cn_slot_valid_s2_i(slot_valid_s2),
       .core_cn_lane_valid_s2_i(lane_valid_s2),
+      .core_cn_perm_s2_i      (perm_s2),
+      .core_cn_perm_active_s2_i(perm_active_s2),
       .core_cn_syndrome_s2_i  (syndrome_s2),
       .shift_cn_word_s2_i     (word_s2),
       .cn_core_valid_s4_o     (valid_s4),
@@ -144,6 +153,9 @@ module tb_cn_array;
       // extrinsic values and first minimum
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         active[slot] = item.slots[slot] && item.lanes[lane];
+        if (slot >= PERM_FIRST_SLOT && item.perm[slot-PERM_FIRST_SLOT]) begin
+          active[slot] = item.perm_lanes[slot-PERM_FIRST_SLOT][lane];
+        end
         rold[slot] = old_message(item.layer, lane, slot);
         q[slot] = clamp(int'($signed(item.word[slot][lane])) - rold[slot]);
         negative[slot] = (q[slot] < 0);
@@ -243,6 +255,8 @@ module tb_cn_array;
     valid_s2 = 1'b0;
     layer_s2 = ROW_W'($urandom);
     slot_valid_s2 = SLOTS'($urandom);
+    perm_s2 = PERM_SLOTS'($urandom);
+    for (int unsigned k = 0; k < PERM_SLOTS; k++) perm_active_s2[k] = lane_mask_t'({$urandom, $urandom});
     for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
       lane_valid_s2[lane] = 1'($urandom);
       syndrome_s2[lane]   = 1'($urandom);
@@ -276,7 +290,11 @@ module tb_cn_array;
     norm = NORM_W'(factor);
     idle(1);
     clear = 1'b1;
-    for (int unsigned layer = 0; layer < MB_MAX; layer++) state_valid[layer] = 1'b0;
+    for (int unsigned layer = 0; layer < MB_MAX; layer++) begin
+      state_valid[layer] = 1'b0;
+      layer_perm[layer] = '0;
+      layer_perm_lanes[layer] = '0;
+    end
     tick();
   endtask
 
@@ -295,6 +313,8 @@ module tb_cn_array;
     item.size = size;
     item.slots = slots;
     item.lanes = lane_mask(size);
+    item.perm = layer_perm[layer];
+    item.perm_lanes = layer_perm_lanes[layer];
     item.syndrome = syndrome;
     item.word = word;
     model_layer(item);
@@ -305,6 +325,8 @@ module tb_cn_array;
     layer_s2 = ROW_W'(layer);
     slot_valid_s2 = slots;
     lane_valid_s2 = item.lanes;
+    perm_s2 = item.perm;
+    perm_active_s2 = item.perm_lanes;
     syndrome_s2 = syndrome;
     word_s2 = word;
     tick();
@@ -579,6 +601,28 @@ module tb_cn_array;
     end
   endtask
 
+  // permutation slots: their own lane masks below z, next to circulant and empty positions
+  task automatic test_permutation();
+    logic [SLOTS-1:0] layer_slots[MB_MAX];
+    for (int unsigned job = 0; job < 24; job++) begin
+      start_job("permutation slots", $urandom_range(ALPHA_MAX, 1), random_size());
+      for (int unsigned layer = 0; layer < MB_MAX; layer++) begin
+        layer_slots[layer] = random_slots();
+        for (int unsigned k = 0; k < PERM_SLOTS; k++) begin
+          layer_perm[layer][k] = ($urandom_range(3) != 0);
+          layer_perm_lanes[layer][k] = lane_mask_t'({$urandom, $urandom}) & lane_mask(size);
+          if ($urandom_range(4) == 0) layer_perm_lanes[layer][k] = lane_mask(size);
+        end
+      end
+      for (int unsigned pass = 0; pass < 4; pass++) begin
+        for (int unsigned layer = 0; layer < MB_MAX; layer++) begin
+          slot_word_t word = random_word(layer, '1);
+          issue(layer, layer_slots[layer], random_syndrome(), word);
+        end
+      end
+    end
+  endtask
+
   // random jobs with the spacing rule of the scheduler
   task automatic random_job();
     logic [SLOTS-1:0] layer_slots[MB_MAX];
@@ -642,6 +686,8 @@ module tb_cn_array;
     for (int unsigned layer = 0; layer < MB_MAX; layer++) begin
       state_valid[layer] = 1'b0;
       last_issue[layer]  = 0;
+      layer_perm[layer]  = '0;
+      layer_perm_lanes[layer] = '0;
     end
 
     repeat (3) @(negedge clk);
@@ -653,6 +699,7 @@ module tb_cn_array;
     test_saturation();
     test_normalization();
     test_inactive();
+    test_permutation();
     test_syndrome();
     test_reset_in_traffic();
     for (int unsigned job = 0; job < RANDOM_JOBS; job++) random_job();
