@@ -40,7 +40,9 @@ module imb_confidence
   logic                                          walk_active_q;
   logic          [        COL_W-1:0]             walk_col_q;
   logic          [         NB_W-1:0]             walk_nb_q;
+  logic                                          walk_dem_q;
   logic                                          walk_bank_q;
+  logic                                          walk_circulant_last;
   logic                                          walk_last;
   logic                                          walk_issue;
   logic          [        COL_W-1:0]             walk_issue_col;
@@ -49,13 +51,16 @@ module imb_confidence
   logic                                          walk_issue_used;
   logic          [LOGICAL_CNT_W-1:0]             pass_logicals_q;
   support_word_t                                 pass_lane_valid_q;
+  support_word_t                                 pass_dem_mask_q;
   logic          [         COLS-1:0]             pass_col_mask_q;
 
   // stage 1: posterior word aligned with the support row
   logic                                          conf_s1_valid_q;
   logic                                          conf_s1_last_q;
   logic                                          conf_s1_used_q;
+  logic                                          conf_s1_dem_q;
   post_word_t                                    post_word_s1_q;
+  support_word_t                                 lane_valid_s1;
   support_word_t                                 hard_s1;
   mag_t          [        Z_MAX-1:0]             mag_s1;
 
@@ -80,16 +85,17 @@ module imb_confidence
   logic          [     LOGICALS-1:0]             logical_loaded;
   mag_t          [     MIN_TREE-1:0]             loaded_min_s3;
 
-  // walk block-columns, the first in the start cycle
-  assign walk_last = (NB_W'(walk_col_q) + 1'b1 >= walk_nb_q);
+  // walk block-columns, the first in the start cycle, then the DEM word
+  assign walk_circulant_last = (NB_W'(walk_col_q) + 1'b1 >= walk_nb_q);
+  assign walk_last = walk_circulant_last && (!walk_dem_q || (walk_col_q == COL_W'(DEM_COL)));
 
   always_comb begin
     if (core_conf_start_i.valid) begin
-      walk_issue = (core_conf_start_i.nb != '0);
-      walk_issue_col = '0;
-      walk_issue_last = (core_conf_start_i.nb <= NB_W'(1));
+      walk_issue = (core_conf_start_i.nb != '0) || core_conf_start_i.dem;
+      walk_issue_col = (core_conf_start_i.nb != '0) ? '0 : COL_W'(DEM_COL);
+      walk_issue_last = core_conf_start_i.dem ? (core_conf_start_i.nb == '0) : (core_conf_start_i.nb <= NB_W'(1));
       walk_issue_bank = core_conf_start_i.bank;
-      walk_issue_used = core_conf_start_i.col_mask[0];
+      walk_issue_used = (core_conf_start_i.nb != '0) ? core_conf_start_i.col_mask[0] : 1'b1;
     end else begin
       walk_issue = walk_active_q;
       walk_issue_col = walk_col_q;
@@ -104,20 +110,23 @@ module imb_confidence
       walk_active_q <= 1'b0;
       walk_col_q <= '0;
       walk_nb_q <= '0;
+      walk_dem_q <= 1'b0;
       walk_bank_q <= 1'b0;
       pass_logicals_q <= '0;
       pass_col_mask_q <= '0;
     end else begin
       if (core_conf_start_i.valid) begin
-        walk_active_q <= (core_conf_start_i.nb > NB_W'(1));
-        walk_col_q <= COL_W'(1);
+        walk_active_q <= (core_conf_start_i.nb > NB_W'(1)) || (core_conf_start_i.dem && (core_conf_start_i.nb != '0));
+        walk_col_q <= (core_conf_start_i.nb > NB_W'(1)) ? COL_W'(1) : COL_W'(DEM_COL);
         walk_nb_q <= core_conf_start_i.nb;
+        walk_dem_q <= core_conf_start_i.dem;
         walk_bank_q <= core_conf_start_i.bank;
         pass_logicals_q <= core_conf_start_i.logicals;
         pass_col_mask_q <= COLS'(core_conf_start_i.col_mask);
+        pass_col_mask_q[DEM_COL] <= core_conf_start_i.dem;
       end else if (walk_active_q) begin
         walk_active_q <= !walk_last;
-        walk_col_q <= walk_col_q + 1'b1;
+        walk_col_q <= walk_circulant_last ? COL_W'(DEM_COL) : walk_col_q + 1'b1;
       end
     end
   end
@@ -125,15 +134,17 @@ module imb_confidence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_lane_valid_q <= '0;
+      pass_dem_mask_q   <= '0;
     end else if (core_conf_start_i.valid) begin
       for (int lane = 0; lane < Z_MAX; lane++) begin
         pass_lane_valid_q[lane] <= (Z_W'(lane) < core_conf_start_i.z);
       end
+      pass_dem_mask_q <= core_conf_start_i.dem_mask;
     end
   end
 
-  // Every pass reads block-columns 0 to nb-1 in order, masked ones included,
-  // so the post-processor can count keys over all of them from this tap.
+  // Every pass reads block-columns 0 to nb-1 in order, masked ones included, and then the DEM
+  // word, so the post-processor can count keys over all of them from this tap.
   assign conf_core_post_col_o = walk_issue_col;
   assign conf_osd_tap_valid_o = walk_issue;
 
@@ -150,10 +161,12 @@ module imb_confidence
       conf_s1_valid_q <= 1'b0;
       conf_s1_last_q  <= 1'b0;
       conf_s1_used_q  <= 1'b0;
+      conf_s1_dem_q   <= 1'b0;
     end else begin
       conf_s1_valid_q <= walk_issue;
       conf_s1_last_q  <= walk_issue_last;
       conf_s1_used_q  <= walk_issue_used;
+      conf_s1_dem_q   <= walk_issue && (walk_issue_col == COL_W'(DEM_COL));
     end
   end
 
@@ -162,6 +175,9 @@ module imb_confidence
       post_word_s1_q <= core_conf_post_word_i;
     end
   end
+
+  // the DEM word counts its masked lanes, at and above Z included
+  assign lane_valid_s1 = conf_s1_dem_q ? pass_dem_mask_q : pass_lane_valid_q;
 
   // magnitudes and hard decisions
   always_comb begin
@@ -182,7 +198,7 @@ module imb_confidence
         for (int offset = 0; offset < GROUP_LANES; offset++) begin
           if (group * GROUP_LANES + offset < Z_MAX) begin
             if (store_conf_support_rdata_i[logical*Z_MAX+group*GROUP_LANES+offset]
-                && pass_lane_valid_q[group*GROUP_LANES+offset]) begin
+                && lane_valid_s1[group*GROUP_LANES+offset]) begin
               masked[offset] = mag_s1[group*GROUP_LANES+offset];
               parity = parity ^ hard_s1[group*GROUP_LANES+offset];
             end
@@ -244,7 +260,7 @@ module imb_confidence
         end
         logical_parity_s3_q <= logical_parity_s3_q ^ column_parity_s2;
       end
-      conf_s3_done_q <= core_conf_start_i.valid ? (core_conf_start_i.nb == '0)
+      conf_s3_done_q <= core_conf_start_i.valid ? ((core_conf_start_i.nb == '0) && !core_conf_start_i.dem)
                                                 : (conf_s2_valid_q && conf_s2_last_q);
     end
   end

@@ -17,6 +17,10 @@ module imb_osd
     input post_word_t             core_osd_tap_word_i,
     input lane_mask_t             core_osd_lane_valid_i,
 
+    // detector-error-model columns
+    input lane_mask_t       core_osd_dem_active_i,
+    input bank_view_array_t store_osd_view_i,
+
     // second walk
     output logic       [        COL_W-1:0] osd_post_col_o,
     input  post_word_t                     post_osd_word_i,
@@ -29,7 +33,8 @@ module imb_osd
     output osd_event_t       osd_core_event_o
 );
 
-  // phase lengths, with a drain that pads the pass to OSD_FIXED_CYCLES + NB + K + 2Q
+  // phase lengths, with a drain that pads the pass to OSD_FIXED_CYCLES + NB + K + 2Q, NB counting the
+  // DEM word as a block-column
   localparam int unsigned SELECT_CYCLES = 7;
   localparam int unsigned SWEEP_CYCLES = 3;
   localparam int unsigned DRAIN_CYCLES = OSD_FIXED_CYCLES - 2 - SELECT_CYCLES - SWEEP_CYCLES;
@@ -147,7 +152,7 @@ module imb_osd
       first_q <= '0;
     end else if (core_osd_start_i.valid) begin
       state_q <= OSD_SELECT;
-      phase_left_q <= PHASE_W'(core_osd_start_i.nb) + PHASE_W'(SELECT_CYCLES);
+      phase_left_q <= PHASE_W'(core_osd_start_i.nb) + PHASE_W'(core_osd_start_i.dem) + PHASE_W'(SELECT_CYCLES);
       group_q <= '0;
       k_q <= core_osd_start_i.k;
       groups_q <= start_groups;
@@ -197,6 +202,7 @@ module imb_osd
       .core_osd_tap_col_i          (core_osd_tap_col_i),
       .core_osd_tap_word_i         (core_osd_tap_word_i),
       .core_osd_lane_valid_i       (core_osd_lane_valid_i),
+      .core_osd_dem_active_i       (core_osd_dem_active_i),
       .osd_select_start_i          (core_osd_start_i),
       .osd_select_abort_i          (core_osd_abort_i),
       .select_post_col_o           (osd_post_col_o),
@@ -210,10 +216,13 @@ module imb_osd
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .osd_build_start_i    (core_osd_start_i.valid),
+      .core_build_bank_i    (core_osd_start_i.bank),
       .core_build_mb_i      (core_osd_start_i.mb),
       .core_build_z_i       (core_osd_start_i.z),
       .core_build_col_mask_i(core_osd_start_i.col_mask),
+      .core_build_dem_mask_i(core_osd_start_i.dem_mask),
       .core_build_rows_i    (core_osd_rows_i),
+      .store_build_view_i   (store_osd_view_i),
       .select_build_group_i (select_build_group),
       .osd_build_load_i     (osd_build_load),
       .osd_build_fetch_i    (osd_build_fetch),

@@ -6,10 +6,15 @@ module imb_osd_build
 
     // job fields and the slot table, registered at the start
     input logic                    osd_build_start_i,
+    input logic                    core_build_bank_i,
     input logic       [  MB_W-1:0] core_build_mb_i,
     input logic       [   Z_W-1:0] core_build_z_i,
     input logic       [NB_MAX-1:0] core_build_col_mask_i,
+    input lane_mask_t              core_build_dem_mask_i,
     input row_slots_t [MB_MAX-1:0] core_build_rows_i,
+
+    // column views of both banks
+    input bank_view_array_t store_build_view_i,
 
     // candidate groups from selection, loaded one cycle later
     input osd_group_t select_build_group_i,
@@ -40,6 +45,9 @@ module imb_osd_build
   logic             [   MB_MAX-1:0] row_active_q;
   logic             [      Z_W-1:0] z_q;
   logic             [     COLS-1:0] col_mask_q;
+  logic                             bank_q;
+  lane_mask_t                       dem_mask_q;
+  bank_view_t                       view;
 
   // selection group, then the records
   logic             [OSD_GROUP-1:0] cand_valid_s1_q;
@@ -49,6 +57,7 @@ module imb_osd_build
 
   // patch group fetched from the records
   logic                             fetch;
+  logic             [OSD_GROUP-1:0] fetch_held;
   logic             [OSD_GROUP-1:0] fetch_valid;
   osd_cand_t        [OSD_GROUP-1:0] fetch_cand;
 
@@ -56,6 +65,7 @@ module imb_osd_build
   logic                             patch_pass;
   logic             [OSD_GROUP-1:0] patch_winner;
   record_t          [OSD_GROUP-1:0] source;
+  logic             [OSD_GROUP-1:0] source_dem;
   window_syndrome_t [OSD_GROUP-1:0] column;
   window_syndrome_t                 patch_sum;
   window_syndrome_t                 patch_q;
@@ -68,8 +78,12 @@ module imb_osd_build
       rows_q <= core_build_rows_i;
       z_q <= core_build_z_i;
       col_mask_q <= COLS'(core_build_col_mask_i);
+      bank_q <= core_build_bank_i;
+      dem_mask_q <= core_build_dem_mask_i;
     end
   end
+
+  assign view  = store_build_view_i[bank_q];
 
   // The patch pass fetches its next group of records into the group register a cycle
   // early, so the column builders always start from a register. A fetched position is valid
@@ -77,16 +91,25 @@ module imb_osd_build
   assign fetch = (osd_build_fetch_i != '0);
 
   always_comb begin
-    fetch_valid = '0;
-    fetch_cand  = '0;
+    fetch_held = '0;
+    fetch_cand = '0;
     for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
       for (int unsigned group = 0; group < OSD_GROUPS; group++) begin
         if (osd_build_fetch_i[group] && (group * OSD_GROUP + offset < K_MAX)) begin
           fetch_cand[offset] = fetch_cand[offset] | record_q[group*OSD_GROUP+offset];
-          fetch_valid[offset] = fetch_valid[offset]
-              | (record_valid_q[group*OSD_GROUP+offset]
-                 && col_mask_q[record_q[group*OSD_GROUP+offset].col]);
+          fetch_held[offset] = fetch_held[offset] | record_valid_q[group*OSD_GROUP+offset];
         end
+      end
+    end
+  end
+
+  // the commit masks are applied after the group mux, once per offset
+  always_comb begin
+    for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      if (fetch_cand[offset].col == COL_W'(DEM_COL)) begin
+        fetch_valid[offset] = fetch_held[offset] && dem_mask_q[fetch_cand[offset].lane];
+      end else begin
+        fetch_valid[offset] = fetch_held[offset] && col_mask_q[fetch_cand[offset].col];
       end
     end
   end
@@ -158,16 +181,26 @@ module imb_osd_build
     for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
       source[offset].cand  = cand_s1_q[offset];
       source[offset].valid = cand_valid_s1_q[offset] && (!patch_pass || patch_winner[offset]);
+      source_dem[offset]   = (cand_s1_q[offset].col == COL_W'(DEM_COL));
     end
   end
 
-  // check (b, (i - s) mod Z) for every connected block-row b
+  // Check (b, (i - s) mod Z) for every connected block-row b, or for a DEM candidate the checks
+  // of its view entry. A DEM column has at most two checks in a block-row, one per permutation
+  // slot, so the first takes the circulant decoder and the last a second one.
   always_comb begin
     for (int unsigned offset = 0; offset < OSD_GROUP; offset++) begin
+      dem_column_view_t edges;
+      edges = view[source[offset].cand.lane];
       for (int unsigned row = 0; row < MB_MAX; row++) begin
         logic connect;
         logic [SHIFT_W-1:0] shift;
         logic [LANE_SUM_W-1:0] check_lane;
+        logic dem_connect;
+        logic [LANE_W-1:0] dem_first;
+        logic [LANE_W-1:0] dem_last;
+        logic first_connect;
+        logic [LANE_SUM_W-1:0] first_lane;
         connect = 1'b0;
         shift   = '0;
         for (int unsigned slot = 0; slot < SLOTS; slot++) begin
@@ -181,9 +214,29 @@ module imb_osd_build
         end else begin
           check_lane = LANE_SUM_W'(source[offset].cand.lane) + LANE_SUM_W'(z_q) - LANE_SUM_W'(shift);
         end
+
+        // view edges in this block-row
+        dem_connect = 1'b0;
+        dem_first = '0;
+        dem_last = '0;
+        for (int edge_index = COL_WEIGHT_MAX - 1; edge_index >= 0; edge_index--) begin
+          if (edges[edge_index].valid && (edges[edge_index].row == ROW_W'(row))) begin
+            dem_first = edges[edge_index].lane;
+          end
+        end
+        for (int edge_index = 0; edge_index < COL_WEIGHT_MAX; edge_index++) begin
+          if (edges[edge_index].valid && (edges[edge_index].row == ROW_W'(row))) begin
+            dem_connect = 1'b1;
+            dem_last = edges[edge_index].lane;
+          end
+        end
+
+        first_connect = source_dem[offset] ? dem_connect : connect;
+        first_lane = source_dem[offset] ? LANE_SUM_W'(dem_first) : check_lane;
         for (int unsigned lane = 0; lane < Z_MAX; lane++) begin
-          column[offset][row][lane] = source[offset].valid && row_active_q[row] && connect
-              && (check_lane == LANE_SUM_W'(lane));
+          column[offset][row][lane] = source[offset].valid && row_active_q[row]
+              && ((first_connect && (first_lane == LANE_SUM_W'(lane)))
+                  || (source_dem[offset] && dem_connect && (dem_last == LANE_W'(lane))));
         end
       end
     end

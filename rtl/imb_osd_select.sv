@@ -6,11 +6,10 @@ module imb_osd_select
 
     input logic                   core_osd_tap_clear_i,
     input logic                   core_osd_tap_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic       [COL_W-1:0] core_osd_tap_col_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input post_word_t             core_osd_tap_word_i,
     input lane_mask_t             core_osd_lane_valid_i,
+    input lane_mask_t             core_osd_dem_active_i,
 
     /* verilator lint_off UNUSEDSIGNAL */
     input osd_start_t osd_select_start_i,
@@ -103,10 +102,14 @@ module imb_osd_select
   logic                                              pass_busy_q;
   logic              [      AGE_W-1:0]               pass_age_q;
   logic                                              pass_bank_q;
-  logic              [       NB_W-1:0]               pass_nb_q;
+  logic              [       NB_W-1:0]               pass_cols_q;
+  logic                                              pass_dem_q;
   logic              [    OSD_K_W-1:0]               pass_k_q;
   logic              [       COLS-1:0]               pass_col_mask_q;
   lane_mask_t                                        pass_lanes_q;
+  lane_mask_t                                        pass_dem_lanes_q;
+  lane_mask_t                                        pass_dem_mask_q;
+  lane_mask_t                                        tap_lanes;
   logic              [THRESHOLD_W-1:0]               threshold_q;
   logic              [    OSD_K_W-1:0]               ties_left_q;
   osd_threshold_t                                    threshold;
@@ -117,6 +120,7 @@ module imb_osd_select
   logic                                              walk_s1_valid_q;
   logic              [      COL_W-1:0]               walk_col_s1_q;
   osd_word_keys_t                                    key_s1_q;
+  lane_mask_t                                        lanes_s1_q;
   lane_mask_t                                        below_s1;
   lane_mask_t                                        tie_s1;
   lane_mask_t                                        select_s1;
@@ -133,6 +137,7 @@ module imb_osd_select
   lane_mask_t                                        select_s2_q;
   osd_word_keys_t                                    key_s2_q;
   logic              [      Z_MAX-1:0][LOGICALS-1:0] logical_s2;
+  lane_mask_t                                        commit_s2;
   lane_prefix_t                                      skip_prefix_s2;
   moving_t           [      Z_MAX-1:0]               moving_s2;
   // a word never adds more than K_MAX records, so the top bit goes unused at full size
@@ -167,12 +172,15 @@ module imb_osd_select
   logic              [    ISSUE_W-1:0]               issue_total;
   osd_group_t                                        group_q;
 
+  // the DEM word of the tap counts the active DEM lanes
+  assign tap_lanes = (core_osd_tap_col_i == COL_W'(DEM_COL)) ? core_osd_dem_active_i : core_osd_lane_valid_i;
+
   imb_osd_threshold u_threshold (
       .clk_i                       (clk_i),
       .rst_ni                      (rst_ni),
       .core_osd_tap_clear_i        (core_osd_tap_clear_i),
       .core_osd_tap_valid_i        (core_osd_tap_valid_i),
-      .core_osd_lane_valid_i       (core_osd_lane_valid_i),
+      .core_osd_lane_valid_i       (tap_lanes),
       .select_threshold_key_s1_i   (key_s1_q),
       .threshold_select_tap_s1_o   (tap_s1_valid),
       .threshold_select_fresh_s1_o (fresh_s1),
@@ -192,21 +200,27 @@ module imb_osd_select
       pass_busy_q <= 1'b0;
       pass_age_q <= '0;
       pass_bank_q <= 1'b0;
-      pass_nb_q <= '0;
+      pass_cols_q <= '0;
+      pass_dem_q <= 1'b0;
       pass_k_q <= '0;
       pass_col_mask_q <= '0;
       pass_lanes_q <= '0;
+      pass_dem_lanes_q <= '0;
+      pass_dem_mask_q <= '0;
       threshold_q <= '0;
     end else if (osd_select_start_i.valid) begin
       pass_busy_q <= 1'b1;
       pass_age_q <= '0;
       pass_bank_q <= osd_select_start_i.bank;
-      pass_nb_q <= osd_select_start_i.nb;
+      pass_cols_q <= osd_select_start_i.nb + NB_W'(osd_select_start_i.dem);
+      pass_dem_q <= osd_select_start_i.dem;
       pass_k_q <= osd_select_start_i.k;
       pass_col_mask_q <= COLS'(osd_select_start_i.col_mask);
       for (int lane = 0; lane < Z_MAX; lane++) begin
         pass_lanes_q[lane] <= (Z_W'(lane) < osd_select_start_i.z);
       end
+      pass_dem_lanes_q <= osd_select_start_i.dem ? core_osd_dem_active_i : '0;
+      pass_dem_mask_q  <= osd_select_start_i.dem_mask;
     end else if (osd_select_abort_i) begin
       pass_busy_q <= 1'b0;
     end else if (pass_busy_q) begin
@@ -219,9 +233,11 @@ module imb_osd_select
   end
 
   // Age 0 is the second cycle of the pass, in which the threshold search counts its bin. The key
-  // and ties follow at age 1, and the walk reads block-columns at ages 1 to nb.
-  assign walk_issue = pass_busy_q && (pass_age_q != '0) && (pass_age_q <= AGE_W'(pass_nb_q));
-  assign walk_col = COL_W'(pass_age_q - 1'b1);
+  // and ties follow at age 1, and the walk reads block-columns at ages 1 to nb and the DEM word
+  // at age nb + 1.
+  assign walk_issue = pass_busy_q && (pass_age_q != '0) && (pass_age_q <= AGE_W'(pass_cols_q));
+  assign walk_col = (pass_dem_q && (pass_age_q == AGE_W'(pass_cols_q))) ? COL_W'(DEM_COL)
+                                                                       : COL_W'(pass_age_q - 1'b1);
   assign select_post_col_o = walk_col;
 
   always_comb begin
@@ -251,6 +267,7 @@ module imb_osd_select
   always_ff @(posedge clk_i) begin
     if (walk_issue || core_osd_tap_valid_i) begin
       walk_col_s1_q <= walk_col;
+      lanes_s1_q <= (walk_col == COL_W'(DEM_COL)) ? pass_dem_lanes_q : pass_lanes_q;
       for (int lane = 0; lane < Z_MAX; lane++) begin
         key_s1_q.lane[lane] <=
             key_of(core_osd_tap_valid_i ? core_osd_tap_word_i[lane] : post_select_word_i[lane]);
@@ -258,11 +275,12 @@ module imb_osd_select
     end
   end
 
-  // lanes below the threshold key, and ties in column order up to the admitted count
+  // Lanes below the threshold key, and ties in column order up to the admitted count. The lane
+  // mask of the word is registered with its keys to keep it off the path into ties_left_q.
   always_comb begin
     for (int lane = 0; lane < Z_MAX; lane++) begin
-      below_s1[lane] = pass_lanes_q[lane] && ({1'b0, key_s1_q.lane[lane]} < threshold_q);
-      tie_s1[lane]   = pass_lanes_q[lane] && ({1'b0, key_s1_q.lane[lane]} == threshold_q);
+      below_s1[lane] = lanes_s1_q[lane] && ({1'b0, key_s1_q.lane[lane]} < threshold_q);
+      tie_s1[lane]   = lanes_s1_q[lane] && ({1'b0, key_s1_q.lane[lane]} == threshold_q);
     end
     tie_prefix_s1 = lane_prefix(tie_s1);
     for (int lane = 0; lane < Z_MAX; lane++) begin
@@ -296,11 +314,12 @@ module imb_osd_select
 
   // The support row is requested one cycle after the posterior word, so it arrives with
   // the selected lanes and needs no pipeline register.
+  assign commit_s2 = (walk_col_s2_q == COL_W'(DEM_COL)) ? pass_dem_mask_q : {Z_MAX{pass_col_mask_q[walk_col_s2_q]}};
+
   always_comb begin
     for (int lane = 0; lane < Z_MAX; lane++) begin
       for (int logical = 0; logical < LOGICALS; logical++) begin
-        logical_s2[lane][logical] = store_select_support_rdata_i[logical*Z_MAX+lane]
-                                    && pass_col_mask_q[walk_col_s2_q];
+        logical_s2[lane][logical] = store_select_support_rdata_i[logical*Z_MAX+lane] && commit_s2[lane];
       end
     end
   end
@@ -458,8 +477,8 @@ module imb_osd_select
   end
 
   // list positions and candidate groups
-  assign rank_now = pass_busy_q && (pass_age_q == AGE_W'(pass_nb_q) + AGE_W'(RANK_AGE));
-  assign issue_phase = pass_busy_q && (pass_age_q >= AGE_W'(pass_nb_q) + AGE_W'(ISSUE_AGE));
+  assign rank_now = pass_busy_q && (pass_age_q == AGE_W'(pass_cols_q) + AGE_W'(RANK_AGE));
+  assign issue_phase = pass_busy_q && (pass_age_q >= AGE_W'(pass_cols_q) + AGE_W'(ISSUE_AGE));
   assign issue_now = issue_phase && (issue_q < issue_total);
   assign issue_total = ISSUE_W'((pass_k_q + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP));
 

@@ -11,6 +11,7 @@ module imb_confidence_sva
     input table_req_t                       conf_store_support_req_o,
     input logic         [SUPPORT_ROW_W-1:0] store_conf_support_rdata_i,
     input logic         [         NB_W-1:0] walk_nb_q,
+    input logic                             walk_dem_q,
     input logic                             walk_bank_q,
     input logic         [LOGICAL_CNT_W-1:0] pass_logicals_q
 );
@@ -24,11 +25,15 @@ module imb_confidence_sva
   logic [        AGE_W-1:0] pass_due_q;
   logic [LOGICAL_CNT_W-1:0] pass_logicals_seen_q;
   logic [         NB_W-1:0] issue_nb;
+  logic                     issue_dem;
   logic                     issue_bank;
+  logic                     request_dem;
   logic [        COL_W-1:0] previous_col_q;
 
-  assign issue_nb   = core_conf_start_i.valid ? core_conf_start_i.nb : walk_nb_q;
+  assign issue_nb = core_conf_start_i.valid ? core_conf_start_i.nb : walk_nb_q;
+  assign issue_dem = core_conf_start_i.valid ? core_conf_start_i.dem : walk_dem_q;
   assign issue_bank = core_conf_start_i.valid ? core_conf_start_i.bank : walk_bank_q;
+  assign request_dem = conf_store_support_req_o.valid && (conf_store_support_req_o.col == COL_W'(DEM_COL));
 
   always_ff @(posedge clk_i) begin
     previous_col_q <= conf_store_support_req_o.col;
@@ -45,8 +50,9 @@ module imb_confidence_sva
       if (core_conf_start_i.valid) begin
         pass_open_q <= 1'b1;
         pass_age_q <= AGE_W'(1);
-        pass_due_q <= (core_conf_start_i.nb == '0) ? AGE_W'(2)
-                                                  : AGE_W'(core_conf_start_i.nb) + AGE_W'(PASS_LATENCY);
+        pass_due_q <= ((core_conf_start_i.nb == '0) && !core_conf_start_i.dem)
+            ? AGE_W'(2)
+            : AGE_W'(core_conf_start_i.nb) + AGE_W'(core_conf_start_i.dem) + AGE_W'(PASS_LATENCY);
         pass_logicals_seen_q <= core_conf_start_i.logicals;
       end else if (pass_open_q) begin
         pass_open_q <= !conf_core_result_o.valid;
@@ -76,7 +82,7 @@ module imb_confidence_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     conf_store_support_req_o.valid
     |-> (conf_store_support_req_o.col == conf_core_post_col_o)
-        && (NB_W'(conf_store_support_req_o.col) < issue_nb)
+        && ((NB_W'(conf_store_support_req_o.col) < issue_nb) || (request_dem && issue_dem))
         && (conf_store_support_req_o.bank == issue_bank));
 
   a_walk_starts_at_zero :
@@ -92,8 +98,18 @@ module imb_confidence_sva
 
   a_walk_ends :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    conf_store_support_req_o.valid && (NB_W'(conf_store_support_req_o.col) + 1'b1 == issue_nb)
+    conf_store_support_req_o.valid && (NB_W'(conf_store_support_req_o.col) + 1'b1 == issue_nb) && !issue_dem
     |=> core_conf_start_i.valid || !conf_store_support_req_o.valid);
+
+  // the DEM word follows the last block-column and ends the walk
+  a_walk_dem_follows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_store_support_req_o.valid && (NB_W'(conf_store_support_req_o.col) + 1'b1 == issue_nb) && issue_dem
+    |=> core_conf_start_i.valid || request_dem);
+
+  a_walk_dem_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    request_dem |=> core_conf_start_i.valid || !conf_store_support_req_o.valid);
 
   // the tap marks exactly the posterior reads of the walk
   a_tap_is_read :
@@ -132,6 +148,8 @@ module imb_confidence_sva
 
   // reference pass, with the column mask of the start
   logic       [      NB_MAX-1:0]             ref_mask_q;
+  lane_mask_t                                ref_dem_mask_q;
+  lane_mask_t                                ref_lanes_q;
   logic       [         Z_W-1:0]             ref_z_q;
   logic                                      ref_data_q;
   logic                                      ref_used_q;
@@ -148,6 +166,8 @@ module imb_confidence_sva
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ref_mask_q <= '0;
+      ref_dem_mask_q <= '0;
+      ref_lanes_q <= '0;
       ref_z_q <= '0;
       ref_data_q <= 1'b0;
       ref_used_q <= 1'b0;
@@ -155,11 +175,19 @@ module imb_confidence_sva
     end else begin
       if (core_conf_start_i.valid) begin
         ref_mask_q <= core_conf_start_i.col_mask;
+        ref_dem_mask_q <= core_conf_start_i.dem_mask;
         ref_z_q <= core_conf_start_i.z;
       end
       ref_data_q <= conf_store_support_req_o.valid;
-      ref_used_q <= (conf_store_support_req_o.col < COL_W'(NB_MAX))
-                    && issue_mask[conf_store_support_req_o.col];
+      ref_used_q <= request_dem || ((conf_store_support_req_o.col < COL_W'(NB_MAX))
+                                    && issue_mask[conf_store_support_req_o.col]);
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if (request_dem) begin
+          ref_lanes_q[lane] <= core_conf_start_i.valid ? core_conf_start_i.dem_mask[lane] : ref_dem_mask_q[lane];
+        end else begin
+          ref_lanes_q[lane] <= (lane < int'(core_conf_start_i.valid ? core_conf_start_i.z : ref_z_q));
+        end
+      end
       ref_word_q <= core_conf_post_word_i;
     end
   end
@@ -178,7 +206,7 @@ module imb_confidence_sva
         least  = ref_min_q[logical];
         parity = ref_parity_q[logical];
         for (int lane = 0; lane < Z_MAX; lane++) begin
-          if ((lane < int'(ref_z_q)) && store_conf_support_rdata_i[logical*Z_MAX+lane]) begin
+          if (ref_lanes_q[lane] && store_conf_support_rdata_i[logical*Z_MAX+lane]) begin
             logic [CONF_W-1:0] magnitude;
             magnitude = ref_word_q[lane][POST_W-1] ? CONF_W'(-ref_word_q[lane]) : CONF_W'(ref_word_q[lane]);
             if (magnitude < least) begin
@@ -213,6 +241,10 @@ module imb_confidence_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     conf_core_result_o.valid |-> (conf_core_result_o.confidence == ref_confidence)
                                  && (conf_core_result_o.correction == ref_correction));
+
+  c_pass_dem :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    conf_core_result_o.valid && walk_dem_q && (ref_dem_mask_q != '0));
 
   c_pass_masked :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,6 +6,7 @@ module imb_osd_select_sva
     input logic                             core_osd_tap_clear_i,
     input logic                             core_osd_tap_valid_i,
     input logic           [      COL_W-1:0] core_osd_tap_col_i,
+    input lane_mask_t                       core_osd_dem_active_i,
     input osd_start_t                       osd_select_start_i,
     input logic                             osd_select_abort_i,
     input logic           [      COL_W-1:0] select_post_col_o,
@@ -44,6 +45,10 @@ module imb_osd_select_sva
   order_t     [OSD_GROUP-1:0] order_cand;
   logic       [OSD_GROUP-1:0] cand_expected;
   logic       [  COUNT_W-1:0] frame_columns;
+  lane_mask_t                 pass_dem_active_q;
+  logic       [    AGE_W-1:0] pass_cols;
+  logic       [      Z_W-1:0] dem_columns;
+  logic       [OSD_GROUP-1:0] cand_dem;
 
   // tap walk of the confidence pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,7 +68,8 @@ module imb_osd_select_sva
   a_tap_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_osd_tap_valid_i && !core_osd_tap_clear_i
-    |-> tap_open_q && (core_osd_tap_col_i == tap_col_q + 1'b1));
+    |-> tap_open_q && ((core_osd_tap_col_i == tap_col_q + 1'b1)
+                       || ((core_osd_tap_col_i == COL_W'(DEM_COL)) && (tap_col_q != COL_W'(DEM_COL)))));
 
   // the key store takes the last tapped word three cycles after its tap
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,11 +122,13 @@ module imb_osd_select_sva
       pass_open_q <= 1'b0;
       pass_age_q <= '0;
       pass_q <= '0;
+      pass_dem_active_q <= '0;
       pass_listed_q <= '0;
     end else if (osd_select_start_i.valid) begin
       pass_open_q <= 1'b1;
       pass_age_q <= AGE_W'(1);
       pass_q <= osd_select_start_i;
+      pass_dem_active_q <= osd_select_start_i.dem ? core_osd_dem_active_i : '0;
       pass_listed_q <= '0;
     end else if (osd_select_abort_i) begin
       pass_open_q <= 1'b0;
@@ -134,8 +142,10 @@ module imb_osd_select_sva
   end
 
   always_comb begin
-    frame_columns = COUNT_W'(pass_q.nb) * COUNT_W'(pass_q.z);
-    group_first = AGE_W'(pass_q.nb) + AGE_W'(GROUP_AGE);
+    dem_columns = Z_W'($countones(pass_dem_active_q));
+    pass_cols = AGE_W'(pass_q.nb) + AGE_W'(pass_q.dem);
+    frame_columns = COUNT_W'(pass_q.nb) * COUNT_W'(pass_q.z) + COUNT_W'(dem_columns);
+    group_first = pass_cols + AGE_W'(GROUP_AGE);
     group_total = AGE_W'(OSD_K_W'(pass_q.k + OSD_K_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP));
     group_due = pass_open_q && (pass_age_q >= group_first) && (pass_age_q < group_first + group_total);
     group_index = pass_age_q - group_first;
@@ -143,29 +153,42 @@ module imb_osd_select_sva
       logic [COUNT_W-1:0] place;
       place = COUNT_W'(group_index) * COUNT_W'(OSD_GROUP) + COUNT_W'(position);
       cand_expected[position] = (place < COUNT_W'(pass_q.k)) && (place < frame_columns);
+      cand_dem[position] = (select_build_group_o.cand[position].col == COL_W'(DEM_COL));
       order_cand[position].key = select_build_group_o.cand[position].key;
-      order_cand[position].index = COUNT_W'(select_build_group_o.cand[position].col) * COUNT_W'(pass_q.z)
-                                   + COUNT_W'(select_build_group_o.cand[position].lane);
+      if (cand_dem[position]) begin
+        order_cand[position].index = COUNT_W'(pass_q.nb) * COUNT_W'(pass_q.z)
+                                     + COUNT_W'(select_build_group_o.cand[position].lane);
+      end else begin
+        order_cand[position].index = COUNT_W'(select_build_group_o.cand[position].col) * COUNT_W'(pass_q.z)
+                                     + COUNT_W'(select_build_group_o.cand[position].lane);
+      end
     end
   end
 
-  // second walk, with posterior words in cycles 2 to nb + 1 and support rows one cycle later
+  // second walk, with posterior words in cycles 2 to nb + 1, the DEM word after them, and support
+  // rows one cycle later
   a_walk_posteriors :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pass_open_q && !osd_select_start_i.valid && (pass_age_q >= AGE_W'(2))
     && (pass_age_q <= AGE_W'(pass_q.nb) + 1'b1)
     |-> (select_post_col_o == COL_W'(pass_age_q - AGE_W'(2))));
 
+  a_walk_dem_posterior :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_open_q && !osd_select_start_i.valid && pass_q.dem && (pass_age_q == AGE_W'(pass_q.nb) + AGE_W'(2))
+    |-> (select_post_col_o == COL_W'(DEM_COL)));
+
   a_walk_support :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     select_store_support_req_o.valid
     == (pass_open_q && !osd_select_start_i.valid && (pass_age_q >= AGE_W'(3))
-        && (pass_age_q <= AGE_W'(pass_q.nb) + AGE_W'(2))));
+        && (pass_age_q <= pass_cols + AGE_W'(2))));
 
   a_walk_support_column :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     select_store_support_req_o.valid
-    |-> (select_store_support_req_o.col == COL_W'(pass_age_q - AGE_W'(3)))
+    |-> (select_store_support_req_o.col == ((pass_age_q == AGE_W'(pass_q.nb) + AGE_W'(3)) ? COL_W'(DEM_COL)
+                                                                                     : COL_W'(pass_age_q - AGE_W'(3))))
         && (select_store_support_req_o.bank == pass_q.bank));
 
   // candidate groups
@@ -202,13 +225,15 @@ module imb_osd_select_sva
     a_cand_in_frame :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       select_build_group_o.valid && select_build_group_o.cand_valid[position]
-      |-> (NB_W'(select_build_group_o.cand[position].col) < pass_q.nb)
-          && (Z_W'(select_build_group_o.cand[position].lane) < pass_q.z));
+      |-> cand_dem[position] ? pass_dem_active_q[select_build_group_o.cand[position].lane]
+                             : (NB_W'(select_build_group_o.cand[position].col) < pass_q.nb)
+                               && (Z_W'(select_build_group_o.cand[position].lane) < pass_q.z));
 
     a_cand_logical_masked :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       select_build_group_o.valid && select_build_group_o.cand_valid[position]
-      && !pass_q.col_mask[select_build_group_o.cand[position].col]
+      && (cand_dem[position] ? !pass_q.dem_mask[select_build_group_o.cand[position].lane]
+                             : !pass_q.col_mask[select_build_group_o.cand[position].col])
       |-> (select_build_group_o.cand[position].logical == '0));
 
     a_cand_unused_zero :
@@ -262,6 +287,10 @@ module imb_osd_select_sva
   c_tie_split_in_word :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     walk_s1_valid_q && ((tie_s1 & select_s1) != '0) && ((tie_s1 & ~select_s1) != '0));
+
+  c_dem_candidate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    select_build_group_o.valid && ((select_build_group_o.cand_valid & cand_dem) != '0));
 
   c_list_short :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -36,6 +36,7 @@ module imb_osd_sva
   logic [ AGE_W-1:0] group_first_q;
   logic [ AGE_W-1:0] group_last_q;
   logic [ AGE_W-1:0] start_groups;
+  logic [ AGE_W-1:0] start_cols;
 
   // elimination bookkeeping
   logic [ AGE_W-1:0] step_index_q;
@@ -53,6 +54,9 @@ module imb_osd_sva
 
   assign start_groups = (AGE_W'(core_osd_start_i.k) + AGE_W'(OSD_GROUP - 1)) >> $clog2(OSD_GROUP);
 
+  // the DEM word walks as one more block-column
+  assign start_cols   = AGE_W'(core_osd_start_i.nb) + AGE_W'(core_osd_start_i.dem);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_open_q <= 1'b0;
@@ -63,10 +67,9 @@ module imb_osd_sva
     end else if (core_osd_start_i.valid) begin
       pass_open_q <= 1'b1;
       pass_age_q <= AGE_W'(1);
-      pass_due_q <= AGE_W'(OSD_FIXED_CYCLES) + AGE_W'(core_osd_start_i.nb) + AGE_W'(core_osd_start_i.k)
-          + (start_groups << 1);
-      group_first_q <= AGE_W'(core_osd_start_i.nb) + AGE_W'(SELECT_CYCLES);
-      group_last_q <= AGE_W'(core_osd_start_i.nb) + AGE_W'(SELECT_CYCLES) + start_groups - 1'b1;
+      pass_due_q <= AGE_W'(OSD_FIXED_CYCLES) + start_cols + AGE_W'(core_osd_start_i.k) + (start_groups << 1);
+      group_first_q <= start_cols + AGE_W'(SELECT_CYCLES);
+      group_last_q <= start_cols + AGE_W'(SELECT_CYCLES) + start_groups - 1'b1;
     end else if (core_osd_abort_i) begin
       pass_open_q <= 1'b0;
     end else if (pass_open_q) begin
