@@ -97,11 +97,22 @@ TESTS = [
     ("erasure_first_cycle", "small"),
     ("erasure_more_commit_busy", "small"),
     ("erasure_more_rule_a", "small"),
+    ("dem_latency", "full"),
+    ("dem_period", "full"),
+    ("dem_sliding_latency", "full"),
+    ("dem_sliding_cap", "full"),
+    ("dem_osd_expiry", "small"),
+    ("dem_registers", "small"),
+    ("dem_reset", "small"),
+    ("dem_flush", "small"),
+    ("dem_backpressure", "small"),
+    ("dem_code_switch", "small"),
 ]
 
 # unit testbenches: name, file list, top
 UNIT_TESTS = [
     ("unit_shifter", "dv/unit/shifter/tb.f", "tb_shifter"),
+    ("unit_benes", "dv/unit/benes/tb.f", "tb_benes"),
     ("unit_cn_array", "dv/unit/cn_array/tb.f", "tb_cn_array"),
 ]
 
@@ -151,6 +162,8 @@ def reduced_only(path):
 
 def vector_size(path):
     """The build a vector file needs, from the geometry and table writes in it."""
+    if reduced_only(path):
+        return "small"
     for line in path.read_text().splitlines():
         fields = line.split()
         if len(fields) < 3 or fields[0] not in ("W", "X"):
@@ -165,6 +178,17 @@ def vector_size(path):
         elif 0x200 <= address < 0x400:
             row, slot = (address - 0x200) // 64, ((address - 0x200) // 4) % 16
             large = row >= SMALL_LIMITS["mb"] or slot >= SMALL_LIMITS["slots"]
+        elif address == 0x12C and fields[0] == "W":
+            large = (data & 0x7F) > SMALL_LIMITS["z"]
+        elif address in (0x134, 0x138):
+            large = (data >> SMALL_LIMITS["z"] if address == 0x134 else data) != 0
+        elif 0x800 <= address < 0xC00:
+            row, offset = (address - 0x800) // 128, (address - 0x800) % 64
+            large = row >= SMALL_LIMITS["mb"] or offset in (8, 16) or offset > 12
+        elif 0x1800 <= address < 0x1840:
+            large = address - 0x1800 >= SMALL_LIMITS["z"]
+        elif 0x3000 <= address < 0x3080:
+            large = (address - 0x3000) % 8 != 0
         elif 0x1000 <= address < 0x2000:
             column, lane = (address - 0x1000) // 64, (address - 0x1000) % 64
             large = column >= SMALL_LIMITS["nb"] or lane >= SMALL_LIMITS["z"]

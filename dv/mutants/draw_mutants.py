@@ -5,6 +5,7 @@ Run once; later draws only append rows (--append). The drawing uses shuf with a
 fixed random source, so a rerun on the same tree draws the same lines.
 """
 import argparse
+import difflib
 import re
 import subprocess
 from pathlib import Path
@@ -26,6 +27,7 @@ UNITS = {
     "decision": ["imb_decision*.sv"],
     "stats": ["imb_stats.sv"],
     "osd": ["imb_osd*.sv"],
+    "network": ["imb_benes.sv"],
 }
 
 # tests run against each unit's mutants, in order, until one fails
@@ -44,6 +46,7 @@ UNIT_TESTS = {
     "stats": "smoke,replay_random_bb",
     "osd": "replay_osd_fail,replay_osd_sliding,osd_expiry,osd_deadline_setting,replay_osd_solved,"
            "replay_osd_dependent,replay_osd_ties,replay_osd_k,replay_osd_order",
+    "network": "unit_benes",
 }
 
 # fault operators, tried in this order from the row's starting point
@@ -74,6 +77,14 @@ CONTROL = re.compile(
 SKIP = re.compile(r"^\s*(//|localparam|parameter|typedef|input|output|logic|import|module|"
                   r"endmodule|assert|assume|cover|`)")
 RESET = re.compile(r"rst_ni")
+# a line whose names are all constants is settled at elaboration, so no test can reach its fault
+NAME = re.compile(r"\b[A-Za-z_][A-Za-z0-9_]*\b")
+KEYWORDS = {"if", "else", "begin", "end", "for", "assign", "genvar", "int", "unsigned", "signed"}
+
+
+def elaboration_only(text):
+    names = [n for n in NAME.findall(re.sub(r"\d+'[bdhBDH]\w+", "", text)) if n not in KEYWORDS]
+    return "$" in text or not names or all(n.isupper() or n[0].isdigit() for n in names)
 
 
 def changed_lines(path, since):
@@ -98,7 +109,7 @@ def candidates(since=None, only=None):
             for number, text in enumerate(path.read_text().splitlines(), start=1):
                 if allowed is not None and number not in allowed:
                     continue
-                if SKIP.match(text) or RESET.search(text) or "//" in text:
+                if SKIP.match(text) or RESET.search(text) or "//" in text or elaboration_only(text):
                     continue
                 if not any(re.search(op, text) for op, _ in OPERATORS):
                     continue
@@ -127,6 +138,33 @@ def mutate(text, start):
     return None
 
 
+def git_text(commit, path):
+    return subprocess.run(["git", "show", f"{commit}:{path}"], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout.splitlines()
+
+
+def relocate(since):
+    """Move every row to the line that its text moved to since the given commit, matching the two versions of
+    the file line by line, so that a row never jumps to another line with the same text."""
+    lines = TABLE.read_text().splitlines()
+    names = lines[0].split("\t")
+    out = [lines[0]]
+    for line in lines[1:]:
+        row = dict(zip(names, line.split("\t")))
+        old = git_text(since, row["file"])
+        new = (ROOT / row["file"]).read_text().splitlines()
+        number = int(row["line"]) - 1
+        matcher = difflib.SequenceMatcher(None, old, new, autojunk=False)
+        for tag, first_old, last_old, first_new, _ in matcher.get_opcodes():
+            if tag == "equal" and first_old <= number < last_old:
+                row["line"] = str(first_new + number - first_old + 1)
+                break
+        else:
+            print(f"{row['id']}: line {number + 1} of {row['file']} changed; left as it was")
+        out.append("\t".join(row[name] for name in names))
+    TABLE.write_text("\n".join(out) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
@@ -136,7 +174,12 @@ def main():
     parser.add_argument("--files", nargs="*", default=[], help="draw only from these RTL files")
     parser.add_argument("--tests", nargs="*", default=[],
                         help="UNIT=TESTS pairs that replace a unit's tests for this draw")
+    parser.add_argument("--relocate", metavar="COMMIT",
+                        help="only move the rows to where their lines went since this commit, and draw nothing")
     args = parser.parse_args()
+    if args.relocate:
+        relocate(args.relocate)
+        return
     unit_tests = dict(UNIT_TESTS)
     unit_tests.update(pair.split("=", 1) for pair in args.tests)
 

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
-"""Apply each planted fault of the enabled units to a copy of the tree and run its catching test.
+"""Apply each planted fault of the enabled units to a copy of the tree and run its catching tests in order.
 
-A row is killed when its test started and then failed a check or an assertion, or reached the testbench's cycle
+A row is killed when one of its tests started and then failed a check or an assertion, or reached the testbench's cycle
 watchdog. A build error, a run that never started or that ended without such a failure, and a wall-clock time-out
 of the runner are no kill. Rows expected to survive (equivalent or waived) run every listed test.
 """
@@ -139,12 +139,25 @@ def run_row(row, build, vectors, every_test):
         return row, "line gone", "-"
 
     tests = row["test"].split(",")
-    if not every_test:
-        tests = tests[:1]
     if not build_check(tests, tree, work):
         return row, "no build", "-"
 
-    log = work / "run.log"
+    # a row expected to be killed runs its tests in order until one kills it; the others run every test at once
+    groups = [tests] if every_test else [[test] for test in tests]
+    result = None
+    for number, group in enumerate(groups):
+        result = run_tests_on(row, work, tree, vectors, group, number)
+        if result[1] != "survived":
+            break
+
+    # the tree and the compiled design are large, the logs stay
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.rmtree(work / "run" / "sim-cache", ignore_errors=True)
+    return result
+
+
+def run_tests_on(row, work, tree, vectors, tests, number):
+    log = work / ("run.log" if number == 0 else f"run{number}.log")
     with open(log, "w") as handle:
         subprocess.run(
             [sys.executable, "-B", "dv/run_tests.py", "--build", str(work / "run"), "--sim", "sim",
@@ -152,10 +165,6 @@ def run_row(row, build, vectors, every_test):
              "--known-issues", str(work / "none")],
             cwd=tree, stdout=handle, stderr=subprocess.STDOUT)
     text = log.read_text()
-
-    # the tree and the compiled design are large, the logs stay
-    shutil.rmtree(tree, ignore_errors=True)
-    shutil.rmtree(work / "run" / "sim-cache", ignore_errors=True)
 
     if "IMB_SIM_CMD is not set" in text:
         return row, "no build", "-"
