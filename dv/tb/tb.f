@@ -25,4 +25,6 @@ dv/tb/tb_tests_erasure.sv
 dv/tb/tb_tests_erasure_more.sv
 dv/tb/tb_tests_cover.sv
 dv/tb/tb_tests_gaps.sv
+dv/tb/tb_tests_dem.sv
+dv/tb/tb_tests_dem_events.sv
 dv/tb/tb_top.sv

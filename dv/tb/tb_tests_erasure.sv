@@ -937,7 +937,7 @@ package tb_tests_erasure_pkg;
     static task automatic check_reset_values(input string label, input logic [31:0] erasure_word,
                                              input logic [31:0] source_word);
       logic [31:0] value;
-      tb_lib::check_reg(REG_ID, 32'h494D_4204, '1);
+      tb_lib::check_reg(REG_ID, ID_VALUE, '1);
       tb_lib::read_reg(REG_CFG_ERASURE, value);
       if (value !== erasure_word) tb_error($sformatf("%s: CFG_ERASURE %h, expected %h", label, value, erasure_word));
       tb_lib::read_reg(tb_lib::source_addr(0), value);

@@ -42,7 +42,9 @@ package tb_tests_ports_pkg;
 
     static function bit in_table(input logic [APB_ADDR_W-1:0] addr);
       if (addr[1:0] != 2'b00) return 1'b0;
-      return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END);
+      return (addr >= REG_CFG_LLR_BASE && addr < LLR_END) || (addr >= REG_CFG_SUPPORT_BASE && addr < SUPPORT_END)
+             || (addr >= REG_CFG_LLR_DEM && addr < REG_CFG_LLR_DEM + 64)
+             || (addr >= REG_CFG_SUPPORT_DEM && addr < REG_CFG_SUPPORT_DEM + 128);
     endfunction
 
     // wait states of an access, where a refused one waits as an accepted one below 0x100 and in the OSD

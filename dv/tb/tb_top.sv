@@ -14,6 +14,8 @@ module tb_top;
   import tb_tests_erasure_more_pkg::tb_tests_erasure_more;
   import tb_tests_cover_pkg::tb_tests_cover;
   import tb_tests_gaps_pkg::tb_tests_gaps;
+  import tb_tests_dem_pkg::tb_tests_dem;
+  import tb_tests_dem_events_pkg::tb_tests_dem_events;
 
   logic clk = 1'b0;
 
@@ -235,6 +237,8 @@ module tb_top;
       if (!found) tb_tests_erasure_more::run(test, found);
       if (!found) tb_tests_cover::run(test, found);
       if (!found) tb_tests_gaps::run(test, found);
+      if (!found) tb_tests_dem::run(test, found);
+      if (!found) tb_tests_dem_events::run(test, found);
       if (!found) tb_error($sformatf("unknown test %s", test));
     end
 
