@@ -130,12 +130,15 @@ def prove(config, rows, build):
         if flatten(work / name, config, name, work) != 0:
             return "build error", time.monotonic() - start, ""
 
-    register = config["register"]
+    # the mutated register, and where a copy of it has no enable, the registers that copy it
+    held = config["register"].split()
+    register = " ".join(held)
+    kept = " ".join(f"gold/w:{name} gate/w:{name} %u" for name in held) + " %u" * (len(held) - 1)
     script = "\n".join([
         "read_rtlil gold.il",
         "read_rtlil gate.il",
         "write_json original.json",
-        f"expose -dff -cut -shared gold/* gate/* %u gold/w:{register} gate/w:{register} %u %d",
+        f"expose -dff -cut -shared gold/* gate/* %u {kept} %d",
         "write_rtlil parts.il",
         "write_json exposed.json",
     ])
@@ -145,8 +148,10 @@ def prove(config, rows, build):
 
     original = ports(work / "original.json", "gold")
     exposed = ports(work / "exposed.json", "gold")
-    if register not in original_wires(work / "original.json", "gold") or register in exposed:
-        return f"register {register} not found", time.monotonic() - start, ""
+    wires = original_wires(work / "original.json", "gold")
+    for name in held:
+        if name not in wires or name in exposed:
+            return f"register {name} not found", time.monotonic() - start, ""
     text, matched, asserted = harness(original, exposed)
     (work / "harness.v").write_text(text)
 

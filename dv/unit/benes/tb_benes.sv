@@ -223,11 +223,17 @@ module tb_benes;
   initial begin
     string       path;
     int unsigned count;
+    int unsigned seed;
 
+    // the cases are fixed, the seed is only reported
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
     if (!$value$plusargs("CASES=%s", path)) begin
       path = $sformatf("dv/tests/cases/benes_z%0d.hex", Z_MAX);
     end
-    $display("INFO: %0t: test unit_benes, cases from %s", $time, path);
+    $display("INFO: %0t: test unit_benes, seed %0d", $time, seed);
+    $display("INFO: %0t: cases from %s", $time, path);
 
     setting = '0;
     stimulus = '0;
