@@ -559,10 +559,10 @@ UNMAPPED = "unmapped"
 
 
 class Block:
-    def __init__(self, build=FULL, depth=decoder.PIPE_DEPTH, dem=False):
+    def __init__(self, build=FULL, depth=decoder.PIPE_DEPTH, dem=True):
         self.build = build
         self.depth = depth
-        # the released design has no DEM registers; dem=True is the design with DEM columns
+        # dem=False is the earlier design, which has no DEM registers
         self.dem = dem
         self.dem_written = False
         self.banks = [Bank(build), Bank(build)]

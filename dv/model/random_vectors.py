@@ -7,7 +7,9 @@ from dataclasses import dataclass
 
 import numpy as np
 
+import benes
 import codes
+import dem
 import model as m
 import vectors
 
@@ -27,6 +29,12 @@ FW_MAX = m.FULL.nb_max
 # share of draws that keep the flag beats at 0, the release framing
 RELEASE_SHARE = 0.4
 FLAG_DENSITIES = (0.0, 0.002, 0.01, 0.01, 0.03, 0.1, 0.5, 1.0)
+# share of draws with DEM columns, and of those the share that sets the enables with NX 0
+DEM_SHARE = 0.35
+DEM_OFF_SHARE = 0.1
+Z_MAX = m.FULL.z_max
+NETWORK = m.FULL.network
+PERM_POSITION = SLOTS - dem.SLOTS_PER_ROW
 
 
 @dataclass
@@ -56,6 +64,29 @@ class Draw:
     erasure_prior: int = 0
     erasure_limit: int = m.ERASED_MAX
     source_words: list = None
+    nx: int = 0
+    perms: list = None
+    dem_commit_mask: int = 0
+    dem_source_word: int = 0
+    dem_priors: np.ndarray = None
+    dem_supports: np.ndarray = None
+    dem_parity: np.ndarray = None
+
+    def perm_table(self):
+        return self.perms or [[(0, 0, 0)] * dem.SLOTS_PER_ROW for _ in range(m.FULL.mb_max)]
+
+    def description(self):
+        """The DEM columns as the decoder model takes them, None without any."""
+        if not self.nx:
+            return None
+        source = (self.dem_source_word & 1, (self.dem_source_word >> 8) & 0x1F)
+        return dem.Dem(Z_MAX, self.nx, self.perm_table(), self.dem_commit_mask, source)
+
+    def dem_options(self, logicals=None):
+        if not self.nx:
+            return {}
+        count = self.logicals if logicals is None else logicals
+        return {"dem": self.description(), "dem_priors": self.dem_priors, "dem_supports": self.dem_supports[:count]}
 
     def geometry_word(self):
         c = self.code
@@ -86,7 +117,8 @@ class Draw:
 
     def shadow(self):
         return Shadow(self.geometry_word(), self.decode_word(), self.slot_words, self.sliding_word(), self.commit_mask,
-                      self.osd_word(), self.erasure_word(), list(self.source_words or [0] * FW_MAX))
+                      self.osd_word(), self.erasure_word(), list(self.source_words or [0] * FW_MAX), self.nx,
+                      self.perm_table(), self.dem_commit_mask, self.dem_source_word)
 
     def describe(self):
         c = self.code
@@ -107,6 +139,13 @@ class Draw:
             enabled = sum(enable for enable, _ in self.sources())
             text += (f" FB {self.flag_beats} erasure prior {self.erasure_prior} limit {self.erasure_limit}"
                      f" sources {enabled} of {self.code.nb}")
+        if self.perms:
+            enabled = sum(slot[0] for row in self.perms[: self.code.mb] for slot in row)
+            text += f" NX {self.nx} permutation slots {enabled}"
+            if self.nx:
+                edges = int(self.dem_parity.sum())
+                text += (f" DEM edges {edges} DEM commit mask {self.dem_commit_mask:016x}"
+                         f" DEM source {self.dem_source_word:x}")
         return text
 
 
@@ -120,6 +159,10 @@ class Shadow:
     osd: int = 0
     erasure: int = m.ERASED_MAX << 16
     source_words: list = None
+    nx: int = 0
+    perms: list = None
+    dem_commit_mask: int = 0
+    dem_source_word: int = 0
 
 
 # commit rules, written from the register description rather than taken from the model
@@ -136,10 +179,18 @@ def rule_errors(shadow, build=m.FULL):
         error |= 1 << 0
     if not (rounds >= 1 and bpr >= 1 and rounds * bpr == mb):
         error |= 1 << 1
+    perms = shadow.perms or [[(0, 0, 0)] * dem.SLOTS_PER_ROW for _ in range(build.mb_max)]
+
+    def circulant(row):
+        """Slot words of a block-row that are not enabled permutation slot positions."""
+        words = slot_words[row][: build.slots] if row < len(slot_words) else []
+        return [word for position, word in enumerate(words)
+                if position < PERM_POSITION or not perms[row][position - PERM_POSITION][0]]
+
     weight = {}
     for row in range(min(mb, build.mb_max)):
         named = []
-        for word in slot_words[row][: build.slots]:
+        for word in circulant(row):
             if not (word >> 16) & 1:
                 continue
             col, shift = (word >> 8) & 0x1F, word & 0x3F
@@ -165,7 +216,7 @@ def rule_errors(shadow, build=m.FULL):
         commit_rounds = (shadow.sliding >> 4) & 0xF
         named = set()
         for row in range(min(commit_rounds * bpr, build.mb_max)):
-            for word in slot_words[row][: build.slots] if row < len(slot_words) else []:
+            for word in circulant(row):
                 if (word >> 16) & 1:
                     named.add((word >> 8) & 0x1F)
         unmasked = {col for col in named if col < nb and not (shadow.commit_mask >> col) & 1}
@@ -184,7 +235,43 @@ def rule_errors(shadow, build=m.FULL):
         sources = (shadow.source_words or [])[: min(nb, build.nb_max)]
         if words > build.nb_max or any(word & 1 and (word >> 8) & 0x1F >= words for word in sources):
             error |= 1 << 10
+        if shadow.nx and shadow.dem_source_word & 1 and (shadow.dem_source_word >> 8) & 0x1F >= words:
+            error |= 1 << 10
+    if shadow.nx:
+        error |= dem_rule_errors(shadow, mb, z, bpr, build)
     return error, open_bits
+
+
+def dem_rule_errors(shadow, mb, z, bpr, build=m.FULL):
+    """Rules 11 to 13 from the register description, the permutations taken from the network alone."""
+    nx, error = shadow.nx, 0
+    if nx > build.z_max:
+        error |= 1 << 11
+    committed_rows = min((shadow.sliding >> 4 & 0xF) * bpr, mb) if shadow.sliding & 1 else 0
+    weight = [0] * build.z_max
+    for row in range(min(mb, build.mb_max)):
+        connected = set()
+        for enable, setting, mask in shadow.perms[row]:
+            if not enable:
+                continue
+            if mask >> min(z, build.z_max):
+                error |= 1 << 11
+            source = build.network.permutation(setting)
+            for lane in range(min(z, build.z_max)):
+                if not (mask >> lane) & 1:
+                    continue
+                column = int(source[lane])
+                if column >= nx:
+                    error |= 1 << 11
+                weight[column] += 1
+                if (lane, column) in connected:
+                    error |= 1 << 12
+                connected.add((lane, column))
+                if row < committed_rows and column < nx and not (shadow.dem_commit_mask >> column) & 1:
+                    error |= 1 << 13
+    if max(weight) > dem.COL_WEIGHT_MAX:
+        error |= 1 << 12
+    return error
 
 
 def model_errors(shadow):
@@ -200,7 +287,23 @@ def model_errors(shadow):
     for row, words in enumerate(shadow.slot_words):
         for slot, word in enumerate(words):
             block.write_config(m.REG_SLOT_BASE + (16 * row + slot) * 4, word)
+    for addr, word in dem_words(shadow):
+        block.write_config(addr, word)
     return block.shadow.validate()
+
+
+def dem_words(shadow):
+    """(address, data) of the DEM registers and the permutation slots of a shadow bank."""
+    words = [(m.REG_DEM, shadow.nx), (m.REG_DEM_SOURCE, shadow.dem_source_word),
+             (m.REG_DEM_COMMIT_MASK, shadow.dem_commit_mask & 0xFFFFFFFF),
+             (m.REG_DEM_COMMIT_MASK + 4, shadow.dem_commit_mask >> 32)]
+    for row, slots in enumerate(shadow.perms or []):
+        for k, (enable, setting, mask) in enumerate(slots):
+            base = m.REG_PERM_BASE + m.PERM_ROW_BYTES * row + m.PERM_SLOT_BYTES * k
+            words.append((base, enable))
+            words += [(base + 4 * (m.PERM_MASK_WORD + h), (mask >> (32 * h)) & 0xFFFFFFFF) for h in range(2)]
+            words += [(base + 4 * (m.PERM_SETTING_WORD + t), word) for t, word in enumerate(NETWORK.words(setting))]
+    return words
 
 
 # code draw
@@ -369,7 +472,77 @@ def draw_erasure(rng, draw, enable=None):
         draw.erasure_prior = int(rng.integers(128))
 
 
-def draw_code(rng, index, sliding=False, erasure=None):
+def random_setting(rng):
+    words = [int(rng.integers(1 << 32)) for _ in range(NETWORK.word_count)]
+    return sum(word << (32 * t) for t, word in enumerate(words)) & ((1 << NETWORK.bits) - 1)
+
+
+def draw_dem(rng, draw):
+    """DEM columns on the permutation slot positions that hold no valid circulant slot. Enabled positions
+    sometimes hold a stale valid slot word, block-rows at and above MB random slots, and NX 0 draws keep
+    their enables, all of which the decoder and the commit rules ignore."""
+    code = draw.code
+    off = rng.random() < DEM_OFF_SHARE
+    draw.nx = 0 if off else (Z_MAX if rng.random() < 0.2 else int(rng.integers(1, Z_MAX + 1)))
+    weight = np.zeros(Z_MAX, dtype=int)
+    perms = []
+    for row in range(m.FULL.mb_max):
+        if row >= code.mb:
+            perms.append([(int(rng.random() < 0.3), random_setting(rng), int(rng.integers(1 << 62)) << 2)
+                          for _ in range(dem.SLOTS_PER_ROW)])
+            continue
+        slots, used = [], set()
+        for k in range(dem.SLOTS_PER_ROW):
+            position = PERM_POSITION + k
+            if (draw.slot_words[row][position] >> 16) & 1 or rng.random() < 0.2:
+                slots.append((0, random_setting(rng) if rng.random() < 0.3 else 0, 0))
+                continue
+            pairs, columns = [], set()
+            if draw.nx:
+                lanes = rng.permutation(code.z)[: int(rng.integers(0, code.z + 1))]
+                for lane in lanes:
+                    free = [j for j in range(draw.nx) if weight[j] < dem.COL_WEIGHT_MAX and j not in columns
+                            and (int(lane), j) not in used]
+                    if not free:
+                        continue
+                    column = int(rng.choice(free))
+                    pairs.append((int(lane), column))
+                    columns.add(column)
+                    used.add((int(lane), column))
+                    weight[column] += 1
+            if pairs:
+                setting, mask = benes.route(NETWORK, pairs)
+            else:
+                setting, mask = random_setting(rng), 0
+            slots.append((1, setting, mask))
+            if rng.random() < 0.3:
+                draw.slot_words[row][position] = int(rng.integers(64)) | int(rng.integers(32)) << 8 | 1 << 16
+        perms.append(slots)
+    draw.perms = perms
+    draw.dem_priors, _ = draw_priors(rng, 1, Z_MAX)
+    draw.dem_priors = draw.dem_priors[0]
+    density = float(rng.choice([0.02, 0.1, 0.3]))
+    draw.dem_supports = (rng.random((codes.LOGICAL_LIMIT, Z_MAX)) < density).astype(np.uint8)
+    if draw.nx:
+        description = dem.Dem(Z_MAX, draw.nx, perms)
+        draw.dem_parity = description.parity(code.mb, code.z)
+        if draw.sliding:
+            rows = draw.commit_rounds * code.bpr
+            for column, checks in enumerate(description.column_checks(rows, code.z)[: draw.nx]):
+                if checks:
+                    draw.dem_commit_mask |= 1 << column
+            if rng.random() < 0.5:
+                draw.dem_commit_mask |= int(rng.integers(1 << 62)) << 2 | int(rng.integers(4))
+        elif rng.random() < 0.3:
+            draw.dem_commit_mask = int(rng.integers(1 << 62))
+    words = code.rounds * draw.flag_beats
+    if draw.flag_beats and rng.random() < 0.8:
+        draw.dem_source_word = 1 | int(rng.integers(words)) << 8
+    else:
+        draw.dem_source_word = int(rng.integers(2)) * int(not draw.flag_beats) | int(rng.integers(32)) << 8
+
+
+def draw_code(rng, index, sliding=False, erasure=None, with_dem=False, osd=None):
     mb = int(rng.integers(2 if sliding else 1, 9))
     z = draw_z(rng)
     nb = int(rng.integers(1, 25))
@@ -400,7 +573,12 @@ def draw_code(rng, index, sliding=False, erasure=None):
     if sliding:
         draw_sliding(rng, draw)
     draw_osd(rng, draw)
+    if osd and not draw.osd_enable:
+        draw.osd_enable, draw.osd_accept = 1, 1
+        draw.osd_k, draw.osd_order = int(rng.integers(1, m.FULL.k_max + 1)), int(rng.integers(0, 5))
     draw_erasure(rng, draw, erasure)
+    if with_dem:
+        draw_dem(rng, draw)
     error, _ = rule_errors(draw.shadow())
     assert error == 0, f"drawn code breaks commit rules {error:#x}: {draw.describe()}"
     assert model_errors(draw.shadow()) == 0
@@ -423,8 +601,10 @@ def broken_draws(rng, draw):
         return norm | cap << 8 | logicals << 16
 
     def shadow(geometry=geometry, decode=decode, rows=words, sliding=draw.sliding_word(), mask=draw.commit_mask,
-               osd=draw.osd_word(), erasure=draw.erasure_word(), sources=draw.source_words):
-        return Shadow(geometry, decode, rows, sliding, mask, osd, erasure, list(sources or [0] * FW_MAX))
+               osd=draw.osd_word(), erasure=draw.erasure_word(), sources=draw.source_words, nx=draw.nx,
+               perms=draw.perm_table(), dem_mask=draw.dem_commit_mask, dem_source=draw.dem_source_word):
+        return Shadow(geometry, decode, rows, sliding, mask, osd, erasure, list(sources or [0] * FW_MAX), nx, perms,
+                      dem_mask, dem_source)
 
     def first_valid(row):
         return next(i for i, w in enumerate(words[row]) if (w >> 16) & 1)
@@ -503,6 +683,36 @@ def broken_draws(rng, draw):
         sources = [1 | 31 << 8] * FW_MAX
         cases.append(("flag beats with a source past the flag words", shadow(erasure=keep | 1, sources=sources)))
 
+    # rules 11 to 13
+    if draw.nx:
+        perms = draw.perm_table()
+        cases.append(("NX above Z_MAX", shadow(nx=int(rng.integers(Z_MAX + 1, 128)))))
+        enabled = [(r, k) for r in range(c.mb) for k in range(2) if perms[r][k][0]]
+        if enabled and c.z < Z_MAX:
+            r, k = enabled[int(rng.integers(len(enabled)))]
+            bad = [list(row) for row in perms]
+            enable, setting, mask = bad[r][k]
+            bad[r][k] = (enable, setting, mask | 1 << int(rng.integers(c.z, Z_MAX)))
+            cases.append(("permutation mask bit at or above Z", shadow(perms=bad)))
+        both = [r for r in range(c.mb) if perms[r][0][0] and perms[r][1][0] and perms[r][0][2]]
+        if both:
+            r = both[int(rng.integers(len(both)))]
+            source = NETWORK.permutation(perms[r][0][1])
+            lane = next(i for i in range(c.z) if (perms[r][0][2] >> i) & 1)
+            bad = [list(row) for row in perms]
+            bad[r][1] = (1, *benes.route(NETWORK, [(lane, int(source[lane]))]))
+            cases.append(("one check to one DEM column through both slots", shadow(perms=bad)))
+        if draw.sliding:
+            required = [j for j, checks in enumerate(draw.description().column_checks(draw.commit_rounds * c.bpr, c.z))
+                        if checks and j < draw.nx]
+            if required:
+                missing = int(rng.choice(required))
+                cases.append(("DEM commit mask misses a committed column",
+                              shadow(dem_mask=draw.dem_commit_mask & ~(1 << missing))))
+        if draw.flag_beats:
+            word = 1 | int(rng.integers(c.rounds * draw.flag_beats, 32)) << 8
+            cases.append(("DEM source past the flag words", shadow(dem_source=word)))
+
     out = []
     for label, case in cases:
         expected, open_bits = rule_errors(case)
@@ -526,7 +736,8 @@ class RandomSession(vectors.Session):
                        "commits_with_jobs_queued": 0, "refused_commits": 0, "snapshots": 0, "reads_in_traffic": 0,
                        "tag_gaps": 0, "jobs_with_prior_-128": 0, "osd_codes": 0, "osd_sliding_codes": 0,
                        "osd_decisions": 0, "osd_accepts": 0, "erasure_codes": 0, "erasure_sliding_codes": 0,
-                       "erased_decisions": 0, "erased_accepts": 0, "jobs_over_limit": 0}
+                       "erased_decisions": 0, "erased_accepts": 0, "jobs_over_limit": 0, "dem_codes": 0,
+                       "dem_sliding_codes": 0, "dem_osd_codes": 0, "dem_erasure_codes": 0, "dem_off_codes": 0}
         self.decided = 0
         self.draw = None
 
@@ -581,6 +792,14 @@ class RandomSession(vectors.Session):
                 for half in range((code.z + 31) // 32):
                     bits = code.logicals[logical, col, 32 * half: min(32 * half + 32, code.z)]
                     self.write(m.REG_SUPPORT_BASE + col * 128 + logical * 8 + 4 * half, m.pack_lanes(bits))
+        self.write_dem(draw.shadow())
+        if draw.nx:
+            self.program_dem_priors(draw.dem_priors)
+            self.program_dem_supports(draw.dem_supports[: draw.logicals])
+
+    def write_dem(self, shadow):
+        for addr, word in dem_words(shadow):
+            self.write_changed(addr, word)
 
     def refused_commit(self, draw):
         cases = broken_draws(self.rng, draw)
@@ -593,6 +812,7 @@ class RandomSession(vectors.Session):
             self.write(m.REG_OSD, shadow.osd)
         self.write_erasure(shadow.erasure, shadow.source_words)
         self.write_slots(shadow.slot_words)
+        self.write_dem(shadow)
         self.commit()
         assert self.block.commit_error & ~open_bits == expected
         self.read(m.REG_COMMIT_ERROR, 0xFFFFFFFF & ~open_bits)
@@ -608,25 +828,47 @@ class RandomSession(vectors.Session):
         rates[high] = self.rng.choice(ERROR_RATES, size=int(high.sum()))
         return rates
 
-    def window_syndromes(self, draw, rates, erased=None):
-        """Syndromes at the given error rates, with every erased column in error at one half."""
+    def window_syndromes(self, draw, rates, erased=None, dem_erased=None):
+        """Syndromes at the given error rates, with every erased column in error at one half. DEM columns
+        are in error at the same rates."""
         code = draw.code
         count = len(rates)
         errors = (self.rng.random((count, code.n)) < rates[:, None]).astype(np.int64)
         if erased is not None:
             errors ^= (erased.reshape(count, code.n) & (self.rng.random((count, code.n)) < 0.5)).astype(np.int64)
-        return ((errors @ draw.parity.T.astype(np.int64)) & 1).reshape(count, code.mb, code.z).astype(np.uint8)
+        syndromes = (errors @ draw.parity.T.astype(np.int64)) & 1
+        if draw.nx:
+            dem_errors = (self.rng.random((count, draw.nx)) < rates[:, None]).astype(np.int64)
+            if dem_erased is not None:
+                dem_errors ^= (dem_erased & (self.rng.random((count, draw.nx)) < 0.5)).astype(np.int64)
+            syndromes ^= (dem_errors @ draw.dem_parity.T.astype(np.int64)) & 1
+        return syndromes.reshape(count, code.mb, code.z).astype(np.uint8)
 
     def flag_words(self, draw, rounds):
         """Flag words of one job or attempt, FB per round, at a density drawn per job. Lanes at and
         above Z carry random bits in some jobs, because ingest must ignore them."""
         z = draw.code.z
         count = rounds * draw.flag_beats
-        lanes = self.rng.random((count, z)) < float(self.rng.choice(FLAG_DENSITIES))
+        density = float(self.rng.choice(FLAG_DENSITIES))
+        lanes = self.rng.random((count, z)) < density
         words = [m.pack_lanes(row) for row in lanes]
         if z < 64 and self.rng.random() < 0.3:
             words = [word | int(self.rng.integers(1 << (64 - z))) << z for word in words]
+        elif z < 64 and draw.nx > z:
+            # the DEM source reads the bits up to NX, so they take the job's density too
+            high = self.rng.random((count, 64 - z)) < density
+            words = [word | m.pack_lanes(row) << z for word, row in zip(words, high)]
         return words
+
+    def flag_lanes(self, words, lanes):
+        bits = [[(word >> lane) & 1 for lane in range(lanes)] for word in words]
+        return np.array(bits, dtype=bool).reshape(-1, lanes)
+
+    def window_dem_erased(self, draw, words):
+        """Erased DEM columns (nx,) of a window from its flag words, None without DEM columns."""
+        if not draw.nx:
+            return None
+        return draw.description().erased(self.flag_lanes(words, Z_MAX)[None], draw.flag_beats)[0]
 
     def window_erased(self, draw, words):
         """Erased columns (nb, z) of a window from its flag words."""
@@ -643,31 +885,37 @@ class RandomSession(vectors.Session):
         rates = self.error_rates(count, code.n)
         osd_bit, cost = np.zeros(count, bool), np.zeros(count, np.int64)
         flags = [[] for _ in range(count)]
+        options = draw.dem_options()
+        dem_supports = {key: options[key] for key in ("dem", "dem_supports") if key in options}
         if not draw.sliding:
-            erased = None
+            erased = dem_erased = None
             if draw.flag_beats:
                 flags = [self.flag_words(draw, code.rounds) for _ in range(count)]
                 erased = np.array([self.window_erased(draw, words) for words in flags])
-            detectors = self.window_syndromes(draw, rates, erased)
+                if draw.nx:
+                    dem_erased = np.array([self.window_dem_erased(draw, words) for words in flags])
+            detectors = self.window_syndromes(draw, rates, erased, dem_erased)
             result = m.decoder.decode(code.rows, code.nb, code.z, draw.priors, detectors, supports, draw.norm, draw.cap,
-                                      erased=erased, erasure_prior=draw.erasure_prior)
+                                      erased=erased, erasure_prior=draw.erasure_prior, dem_erased=dem_erased, **options)
             if draw.osd_enable:
                 batch = m.decoder.post_process(code.rows, code.nb, code.z, result, detectors, supports, draw.osd_k,
-                                               draw.osd_order)
+                                               draw.osd_order, **dem_supports)
                 result.correction, osd_bit, cost = batch.correction, batch.solved, batch.cost
         else:
             step = draw.commit_rounds * code.bpr
             chains = self.rng.integers(0, CHAIN_MAX + 1, size=count)
             detectors = []
             for index, (k, rate) in enumerate(zip(chains, rates)):
-                erased = None
+                erased = dem_erased = None
                 if draw.flag_beats:
                     flags[index] = self.flag_words(draw, code.rounds + k * draw.commit_rounds)
                     span = draw.commit_rounds * draw.flag_beats
-                    erased = np.array([self.window_erased(draw, flags[index][j * span : j * span + code.rounds *
-                                                                              draw.flag_beats])
-                                       for j in range(k + 1)])
-                windows = self.window_syndromes(draw, np.full(k + 1, rate), erased)
+                    window_words = [flags[index][j * span : j * span + code.rounds * draw.flag_beats]
+                                    for j in range(k + 1)]
+                    erased = np.array([self.window_erased(draw, words) for words in window_words])
+                    if draw.nx:
+                        dem_erased = np.array([self.window_dem_erased(draw, words) for words in window_words])
+                windows = self.window_syndromes(draw, np.full(k + 1, rate), erased, dem_erased)
                 detectors.append(np.concatenate([windows[0]] + [w[code.mb - step :] for w in windows[1:]]))
             result = m.decoder.AttemptResult(np.zeros(count, bool), np.zeros(count, int), np.zeros(count, int),
                                              np.zeros(count, np.int64), [])
@@ -676,13 +924,14 @@ class RandomSession(vectors.Session):
                 chosen = np.flatnonzero(chains == k)
                 lanes = None
                 if draw.flag_beats:
-                    lanes = np.array([[[(word >> lane) & 1 for lane in range(code.z)] for word in flags[i]]
+                    width = Z_MAX if draw.nx else code.z
+                    lanes = np.array([[[(word >> lane) & 1 for lane in range(width)] for word in flags[i]]
                                       for i in chosen], dtype=bool)
                 part = m.decoder.decode_attempt(code.rows, code.nb, code.z, draw.priors, [detectors[i] for i in chosen],
                                                 supports, draw.norm, draw.cap, code.bpr, draw.commit_rounds,
                                                 draw.commit_mask, osd=draw.osd_settings(), flags=lanes,
                                                 flag_beats=draw.flag_beats, sources=draw.sources(),
-                                                erasure_prior=draw.erasure_prior)
+                                                erasure_prior=draw.erasure_prior, **options)
                 for name in ("converged", "iterations", "confidence", "correction"):
                     getattr(result, name)[chosen] = getattr(part, name)
                 if draw.flag_beats:
@@ -832,6 +1081,11 @@ class RandomSession(vectors.Session):
             self.read(m.REG_OSD_LIMITS)
             self.read(m.REG_ERASURE)
             self.read(m.REG_ERASURE_SOURCE_BASE + 4 * int(self.rng.integers(FW_MAX)))
+            self.read(m.REG_DEM)
+            self.read(m.REG_DEM_COMMIT_MASK + 4)
+            # a DEM word holds unknown content until software writes it
+            if self.block.dem_written:
+                self.read(m.REG_LLR_DEM + 4 * int(self.rng.integers(m.FULL.llr_words)))
         elif choice == 4:
             code = self.draw.code
             column, word = int(self.rng.integers(code.nb)), int(self.rng.integers((code.z + 3) // 4))
@@ -866,6 +1120,13 @@ class RandomSession(vectors.Session):
         self.events["osd_sliding_codes"] += draw.osd_enable & draw.sliding
         self.events["erasure_codes"] += draw.flag_beats > 0
         self.events["erasure_sliding_codes"] += draw.flag_beats > 0 and draw.sliding
+        if draw.nx:
+            self.events["dem_codes"] += 1
+            self.events["dem_sliding_codes"] += draw.sliding
+            self.events["dem_osd_codes"] += draw.osd_enable
+            self.events["dem_erasure_codes"] += draw.flag_beats > 0 and draw.dem_source_word & 1
+        elif draw.perms:
+            self.events["dem_off_codes"] += 1
         if old is None:
             self.write_shadow(draw)
             self.commit()
@@ -935,7 +1196,14 @@ def session(seed, jobs):
         # every session holds window-mode jobs and sliding attempts
         # the first code keeps the release framing and the second, an attempt code, has flag beats
         sliding = index == 1 or (index > 1 and rng.random() < SLIDING_SHARE)
-        draw = draw_code(rng, index, sliding=sliding, erasure={0: False, 1: True}.get(index))
+        # the second and third codes have DEM columns, the third in window mode with OSD and flag beats
+        with_dem = index in (1, 2) or (index > 2 and rng.random() < DEM_SHARE)
+        if index == 2:
+            sliding = False
+        draw = draw_code(rng, index, sliding=sliding, erasure={0: False, 1: True, 2: True}.get(index),
+                         with_dem=with_dem, osd=index == 2)
+        while index in (1, 2) and not (draw.nx and draw.dem_source_word & 1):
+            draw = draw_code(rng, index, sliding=sliding, erasure=True, with_dem=True, osd=index == 2)
         index += 1
         count = min(jobs - s.decided, int(rng.integers(4, 40)))
         s.run_code(draw, max(1, count))
@@ -972,7 +1240,8 @@ def main():
     missing = [key for key in CATEGORIES if totals[key] == 0]
     missing += [key for key in ("middle_windows", "jobs_with_prior_-128", "osd_decisions", "osd_accepts",
                                 "erasure_codes", "erasure_sliding_codes", "erased_decisions", "erased_accepts",
-                                "jobs_over_limit")
+                                "jobs_over_limit", "dem_codes", "dem_sliding_codes", "dem_osd_codes",
+                                "dem_erasure_codes")
                 if event_totals[key] == 0]
     if missing:
         raise SystemExit("no job of kind " + ", ".join(missing))

@@ -49,7 +49,6 @@ class Setup:
 
     def program(self, block, commit=True):
         write = block.apb_write
-        b = self.build
         assert write(m.REG_GEOMETRY, self.mb | self.nb << 4 | self.z << 9 | self.rounds << 16 | self.bpr << 20) == 0
         write(m.REG_DECODE, self.norm | self.cap << 8 | len(self.supports) << 16)
         write(m.REG_THRESHOLD, self.threshold | self.check_mask << 16)
@@ -695,8 +694,8 @@ def test_dem_registers(build, nx, source, lanes, setting_words):
     assert block.banks[1 - block.active].llr_dem[0] == 0xFF
 
 
-def test_released_design_has_no_dem_registers():
-    block = m.Block(m.FULL)
+def test_earlier_design_has_no_dem_registers():
+    block = m.Block(m.FULL, dem=False)
     assert block.apb_read(m.REG_ID) == (0x494D4204, 0)
     for addr in (m.REG_DEM, m.REG_DEM_SOURCE, m.REG_DEM_COMMIT_MASK, 0x800, 0xBFC):
         assert block.apb_read(addr) == (0, 1) and block.apb_write(addr, 1) == 1

@@ -251,7 +251,7 @@ def test_fb_zero_alone_switches_off():
 
 def test_erasure_registers_in_the_reduced_build():
     block = m.Block(m.SMALL)
-    assert block.apb_read(m.REG_ID) == (0x494D4204, 0)
+    assert block.apb_read(m.REG_ID) == (m.DEM_ID_VALUE, 0)
     assert block.apb_read(m.REG_ERASURE) == (0xFFFF_0000, 0)
     block.apb_write(m.REG_ERASURE, 0xFFFFFFFF)
     assert block.apb_read(m.REG_ERASURE) == (0xFFFF_7FE7, 0)

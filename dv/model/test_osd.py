@@ -309,7 +309,7 @@ def test_disabled_keeps_earlier_decisions():
 
 def test_registers_and_rule_9():
     block = m.Block(m.FULL)
-    assert block.apb_read(m.REG_ID) == (0x494D4204, 0)
+    assert block.apb_read(m.REG_ID) == (m.DEM_ID_VALUE, 0)
     assert block.apb_read(m.REG_OSD) == (0x0004_2000, 0)
     assert block.apb_read(m.REG_OSD_LIMITS) == (0x1FFF_0000, 0)
     block.apb_write(m.REG_OSD, 0xFFFFFFFF)

@@ -139,3 +139,72 @@ def test_flag_beats_follow_each_round():
             assert data == flags[(k // span) * draw.flag_beats + k % span - draw.code.bpr] & ((1 << 64) - 1)
     assert beats[-1].endswith(" 1") and not any(line.endswith(" 1") for line in beats[:-1])
 
+
+
+# DEM columns
+
+
+@pytest.fixture(scope="module")
+def dem_draws():
+    rng = np.random.default_rng(23)
+    return [rv.draw_code(rng, index, sliding=index % 3 == 1, erasure=index % 2 == 0, with_dem=True)
+            for index in range(60)], rng
+
+
+def test_dem_draws_keep_the_commit_rules(dem_draws):
+    for draw in dem_draws[0]:
+        assert rv.rule_errors(draw.shadow()) == (0, 0)
+        assert rv.model_errors(draw.shadow()) == 0
+        assert draw.perms and len(draw.perms) == rv.m.FULL.mb_max
+        if draw.nx:
+            weights = draw.dem_parity.sum(axis=0)
+            assert weights.max() <= 6 and draw.dem_parity.sum(axis=1).max() <= 2
+
+
+def test_dem_draws_keep_the_circulant_code(dem_draws):
+    """An enabled position never holds a circulant of the code, stale valid slot words included."""
+    stale = 0
+    for draw in dem_draws[0]:
+        block = rv.m.Block(rv.m.FULL)
+        shadow = draw.shadow()
+        for row, words in enumerate(shadow.slot_words):
+            for slot, word in enumerate(words):
+                block.write_config(rv.m.REG_SLOT_BASE + (16 * row + slot) * 4, word)
+        for addr, word in rv.dem_words(shadow):
+            block.write_config(addr, word)
+        block.write_config(rv.m.REG_GEOMETRY, shadow.geometry)
+        assert block.shadow.code_rows() == [list(row) for row in draw.code.rows]
+        for row in range(draw.code.mb):
+            for k in range(2):
+                stale += draw.perms[row][k][0] and (draw.slot_words[row][rv.PERM_POSITION + k] >> 16) & 1
+    assert stale > 0
+
+
+def test_dem_draws_span_the_feature(dem_draws):
+    seen = dem_draws[0]
+    active = [d for d in seen if d.nx]
+    assert any(not d.nx for d in seen) and any(d.nx == 64 for d in active)
+    assert any(d.sliding and d.dem_commit_mask for d in active)
+    assert any(d.flag_beats and d.dem_source_word & 1 for d in active)
+    assert any(d.dem_parity.sum(axis=0).max() == 6 for d in active)
+    assert any(d.nx > d.code.z and d.dem_parity[:, d.code.z :].any() for d in active)
+
+
+def test_dem_cases_are_refused(dem_draws):
+    found = set()
+    seen, rng = dem_draws
+    for draw in seen:
+        for label, shadow, expected, open_bits in rv.broken_draws(rng, draw):
+            assert rv.model_errors(shadow) & ~open_bits == expected
+            if "DEM" in label or "permutation" in label or label == "NX above Z_MAX":
+                assert expected >> 10 & 0xF
+                found.add(label)
+    assert {"NX above Z_MAX", "permutation mask bit at or above Z", "one check to one DEM column through both slots",
+            "DEM commit mask misses a committed column", "DEM source past the flag words"} <= found
+
+
+def test_sessions_hold_dem_codes():
+    s = rv.session(5, 60)
+    assert s.events["dem_codes"] >= 2 and s.events["dem_sliding_codes"] >= 1
+    assert s.events["dem_osd_codes"] >= 1 and s.events["dem_erasure_codes"] >= 2
+    assert any(line.startswith("W 1800") for line in s.lines)

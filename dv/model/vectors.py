@@ -1,17 +1,22 @@
 """Vector files for the top-level testbench, one per named test."""
 
 import argparse
+import functools
 import pathlib
 import time
 
 import numpy as np
 
+import benes
 import codes
+import dem
 import model as m
 
 BIG_DEADLINE = 0xFFF
 SETTLE_CYCLES = 4000
 FLUSH_PAUSE = 1000
+# a commit probe reads STATUS this many cycles before or after the edge it checks
+COMMIT_PROBE_MARGIN = 1
 OSD_DEFAULTS = {"enable": 0, "accept": 0, "order": m.OSD_ORDER_RESET, "threshold": 0, "cost_limit": m.OSD_COST_MAX}
 
 
@@ -178,6 +183,53 @@ class Session:
 
     def enable(self):
         self.write(m.REG_CTRL, 1)
+
+    # detector-error-model columns
+
+    def write_changed(self, addr, value):
+        if self.block.read_config(addr) != value:
+            self.write(addr, value)
+
+    def program_perm(self, r, k, slot):
+        enable, setting, mask = (int(v) for v in slot)
+        base = m.REG_PERM_BASE + m.PERM_ROW_BYTES * r + m.PERM_SLOT_BYTES * k
+        self.write_changed(base, enable)
+        for h in range(self.build.support_halves):
+            self.write_changed(base + 4 * (m.PERM_MASK_WORD + h), (mask >> (32 * h)) & 0xFFFFFFFF)
+        for t, word in enumerate(self.build.network.words(setting)):
+            self.write_changed(base + 4 * (m.PERM_SETTING_WORD + t), word)
+
+    def program_dem(self, description, priors=None, supports=None, clear=True):
+        """NX, source, commit mask and the permutation slots of the block-rows the description lists. With
+        clear, the slots of the other block-rows are disabled. The DEM table words are written when given."""
+        self.write_changed(m.REG_DEM, description.nx)
+        enable, word = description.source
+        self.write_changed(m.REG_DEM_SOURCE, enable | word << 8)
+        for h in range(2):
+            self.write_changed(m.REG_DEM_COMMIT_MASK + 4 * h, (description.commit_mask >> (32 * h)) & 0xFFFFFFFF)
+        for r in range(self.build.mb_max):
+            if r < len(description.perms):
+                for k, slot in enumerate(description.perms[r]):
+                    self.program_perm(r, k, slot)
+            elif clear:
+                for k in range(2):
+                    self.write_changed(m.REG_PERM_BASE + m.PERM_ROW_BYTES * r + m.PERM_SLOT_BYTES * k, 0)
+        if priors is not None:
+            self.program_dem_priors(priors)
+        if supports is not None:
+            self.program_dem_supports(supports)
+
+    def program_dem_priors(self, priors):
+        priors = [int(v) & 0xFF for v in priors]
+        for word in range(-(-len(priors) // 4)):
+            lanes = range(4 * word, min(4 * word + 4, len(priors)))
+            self.write(m.REG_LLR_DEM + 4 * word, sum(priors[j] << (8 * (j - 4 * word)) for j in lanes))
+
+    def program_dem_supports(self, supports):
+        """supports holds one row of DEM column bits per logical."""
+        for logical, bits in enumerate(np.asarray(supports, dtype=np.uint8)):
+            for half in range(max(1, -(-len(bits) // 32))):
+                self.write(m.REG_SUPPORT_DEM + 8 * logical + 4 * half, m.pack_lanes(bits[32 * half : 32 * half + 32]))
 
     # jobs
 
@@ -1667,7 +1719,7 @@ def test_osd_regs(rng):
                  m.REG_OSD_CONF_HIST_BASE + 0x3C, m.REG_OSD_COST_HIST_BASE, m.REG_OSD_COST_HIST_BASE + 0x3C):
         assert s.write(addr, 0xFFFFFFFF) == 1
         s.read(addr)
-    for addr in (0x0A4, 0x0BC, 0x13C, 0x480, 0x4FC, 0x800):
+    for addr in (0x0A4, 0x0BC, 0x13C, 0x480, 0x4FC, 0xC00):
         assert s.write(addr, 0xFFFFFFFF) == 1
         s.read(addr)
     for addr in (0x08D, 0x11E, 0x121, 0x402, 0x443):
@@ -2665,6 +2717,1162 @@ def test_erasure_more_flag_rule_a(rng):
     return s
 
 
+# detector-error-model columns
+
+
+def start_dem(name, build=m.FULL):
+    """Sessions of the reduced build carry the note that keeps them there, because a permutation setting means
+    another permutation in a network of another size."""
+    s = start(name, build)
+    if build is m.SMALL:
+        s.note("reduced build only")
+    return s
+
+
+@functools.lru_cache(maxsize=None)
+def dem_variants():
+    return codes.dem_variants()
+
+
+def variant_description(variant, commit_mask=0, source=(0, 0)):
+    perms = [[(int(enable), int(setting), int(mask)) for enable, setting, mask in row] for row in variant.perms]
+    return dem.Dem(variant.z_max, variant.nx, perms, commit_mask, source)
+
+
+def dem_prior_table(variant, p_data, p_meas, prior_max=14):
+    """DEM priors in the units of prior_table, from each DEM column's own rate."""
+    llr = np.log((1 - np.array([p_data, p_meas])) / np.array([p_data, p_meas]))
+    rates = variant.rates(p_data)
+    return np.clip(np.round(np.log((1 - rates) / rates) * prior_max / llr.max()), -127, 127).astype(int)
+
+
+def dem_supports(variant, logicals=None):
+    count = len(variant.code.logicals) if logicals is None else logicals
+    return variant.supports[:count, : variant.nx]
+
+
+def program_variant(s, variant, priors, dem_priors, commit_mask=0, source=(0, 0), commit=True, **options):
+    description = variant_description(variant, commit_mask, source)
+    logicals = options.get("logicals")
+    s.program(variant.code, priors, commit=False, **options)
+    s.program_dem(description, dem_priors, dem_supports(variant, logicals))
+    if commit:
+        s.commit()
+    return description
+
+
+def dem_frames(variant, p, frames, rng, p_meas=None):
+    """Detectors and logical flips of random frames, the DEM columns in error at their own rates."""
+    code = variant.code
+    errors = codes.sample_errors(code, p, p / 2 if p_meas is None else p_meas, frames, rng)
+    dem_errors = (rng.random((frames, variant.nx)) < variant.rates(p)).astype(np.uint8)
+    detectors = (code.syndrome(errors) ^ variant.syndrome(dem_errors)).reshape(frames, code.mb, code.z)
+    flips = (code.logical_flips(errors) ^ variant.logical_flips(dem_errors)) @ (1 << np.arange(len(code.logicals)))
+    return detectors.astype(np.uint8), flips.astype(np.int64), dem_errors
+
+
+def dem_round(variant):
+    """Round of every DEM column, that of its two data columns."""
+    code = variant.code
+    rounds = np.zeros(code.nb, dtype=int) if code.column_rounds is None else code.column_rounds
+    return rounds[variant.pairs[:, 0] // code.z]
+
+
+def dem_commit_mask(variant, commit_rounds):
+    """DEM columns of the first commit_rounds rounds, checked against commit rule 13."""
+    mask = sum(1 << j for j, t in enumerate(dem_round(variant)) if t < commit_rounds)
+    description = variant_description(variant, mask)
+    rows = commit_rounds * variant.code.bpr
+    for j, checks in enumerate(description.column_checks(rows, variant.code.z)):
+        assert not checks or (mask >> j) & 1, "DEM commit mask misses a committed column"
+    return mask
+
+
+def dem_attempt_errors(variant, commit_rounds, windows, p, frames, rng):
+    """Detectors and logical flips of whole attempts. A DEM error of window w flips the two data columns of
+    its pair, C w rounds later in the attempt, so the attempt's stack holds it as circulant errors."""
+    code = variant.code
+    whole = codes.attempt_code(code, commit_rounds, windows)
+    errors = codes.sample_errors(whole, p, p / 2, frames, rng)
+    data = int((code.column_kinds() == codes.DATA).sum()) // code.rounds // code.z
+    for w in range(windows):
+        hits = rng.random((frames, variant.nx)) < variant.rates(p)
+        for j in range(variant.nx):
+            for column in variant.pairs[j]:
+                col, lane = divmod(int(column), code.z)
+                target = ((col // data + w * commit_rounds) * data + col % data) * code.z + lane
+                errors[hits[:, j], target] ^= 1
+    detectors = whole.syndrome(errors).reshape(frames, whole.mb, whole.z).astype(np.uint8)
+    flips = whole.logical_flips(errors) @ (1 << np.arange(len(whole.logicals)))
+    return detectors, flips.astype(np.int64)
+
+
+def dem_flags(frames, words, lanes, q, rng):
+    """Flag words over every lane of the build, so bits at and above Z reach the DEM source."""
+    return (rng.random((frames, words, lanes)) < q).astype(np.uint8)
+
+
+def window_variant(code, count, seed):
+    """DEM variant of a window code, drawn and routed as the variants of codes.dem_variants."""
+    rng = np.random.default_rng(seed)
+    pairs = codes.draw_dem(code, count, rng)
+    factors = rng.uniform(*codes.DEM_RATE_FACTORS, size=count)
+    h = code.parity()
+    edges = []
+    for a, b in pairs:
+        checks = np.flatnonzero(h[:, a] ^ h[:, b])
+        edges.append([(int(c // code.z), int(c % code.z)) for c in checks])
+    supports = np.zeros((len(code.logicals), codes.Z_LIMIT), dtype=np.uint8)
+    flat = code.support_matrix()
+    supports[:, :count] = flat[:, pairs[:, 0]] ^ flat[:, pairs[:, 1]]
+    return codes.DemVariant(code=code, pairs=pairs, factors=factors, edges=edges,
+                            perms=codes.route_dem(code, edges), supports=supports)
+
+
+def random_dem_columns(code, weights, rng, slots):
+    """Random DEM columns, one per entry of weights, as lists of checks: at most two DEM edges a check and
+    two a block-row for each column, distinct checks per column, and only block-rows with two free slot
+    positions. A column gets fewer edges than asked when no check is left for it."""
+    room = [r for r in range(code.mb) if len(code.rows[r]) <= slots - dem.SLOTS_PER_ROW]
+    load = np.zeros((code.mb, code.z), dtype=int)
+    columns = []
+    for weight in weights:
+        picked = []
+        for _ in range(int(weight)):
+            free = [(r, i) for r in room for i in range(code.z)
+                    if load[r, i] < 2 and (r, i) not in picked and sum(rr == r for rr, _ in picked) < 2]
+            if not free:
+                break
+            r, i = free[int(rng.integers(len(free)))]
+            load[r, i] += 1
+            picked.append((r, i))
+        columns.append(sorted(picked))
+    return columns
+
+
+def small_dem_code(name, mb, nb, z, seed, rounds=1, logicals=3):
+    """A reduced-build code with two circulant slots a row, leaving both permutation slot positions free."""
+    code = codes.random_code(name, mb, nb, z, 2, seed=seed, logicals=logicals, rounds=rounds, col_weight=3)
+    code.check_limits(mb_max=3, nb_max=6, z_max=4, slots=4)
+    return code
+
+
+def osd_ran(bank, detectors):
+    """Frames of a window-mode batch that the post-processor takes, decoded with the bank's DEM columns."""
+    rows, description = bank.code_rows(), bank.dem()
+    options = {"dem": description, "dem_supports": bank.dem_supports()} if description else {}
+    priors = {"dem_priors": bank.dem_priors()} if description else {}
+    result = m.decoder.decode(rows, bank.nb, bank.z, bank.priors(), detectors, bank.supports(), bank.norm,
+                              bank.iter_cap, **options, **priors)
+    batch = m.decoder.post_process(rows, bank.nb, bank.z, result, detectors, bank.supports(), bank.osd_k,
+                                   bank.osd_order, **options)
+    return np.flatnonzero(batch.ran)
+
+
+def random_setting(network, rng):
+    words = [int(rng.integers(1 << 32)) for _ in range(network.word_count)]
+    return sum(word << (32 * t) for t, word in enumerate(words)) & ((1 << network.bits) - 1)
+
+
+def perm_base(r, k):
+    return m.REG_PERM_BASE + m.PERM_ROW_BYTES * r + m.PERM_SLOT_BYTES * k
+
+
+def dem_table_addresses(build):
+    """Mapped and unmapped words of the table space, design review row G5."""
+    words, halves = build.llr_words, build.support_halves
+    mapped = [0x1000, 0x1000 + 64 * (build.nb_max - 1) + 4 * (words - 1), m.REG_LLR_DEM,
+              m.REG_LLR_DEM + 4 * (words - 1), 0x2000, 0x2000 + 128 * (build.nb_max - 1) + 8 * 15 + 4 * (halves - 1),
+              m.REG_SUPPORT_DEM, m.REG_SUPPORT_DEM + 8 * 15 + 4 * (halves - 1)]
+    unmapped = [0x1000 + 64 * build.nb_max, 0x1000 + 64 * 31, 0x17FC, m.REG_LLR_DEM + 4 * words, 0x1840, 0x1FFC,
+                0x2000 + 128 * build.nb_max, 0x2FFC, m.REG_SUPPORT_DEM + 128, 0x3080, 0x3FFC]
+    if words < 16:
+        unmapped += [0x1000 + 4 * words, 0x1000 + 64 * (build.nb_max - 1) + 60, m.REG_LLR_DEM + 60]
+    if halves < 2:
+        unmapped += [0x2000 + 4, 0x2000 + 128 * (build.nb_max - 1) + 8 * 15 + 4, m.REG_SUPPORT_DEM + 4,
+                     m.REG_SUPPORT_DEM + 8 * 15 + 4]
+    return mapped, unmapped
+
+
+def commit_probe(s, delay, busy, active):
+    """A STATUS read held delay cycles after the write that starts a commit. The model's commit is over at once,
+    so the expected busy and active bank bits come from the commit times the model gives."""
+    s.pause(delay)
+    s.lines.append(f"R {m.REG_STATUS:04x} {busy << 1 | active << 2:08x} 00000006")
+
+
+def probe_commit_times(s, label):
+    """Four commits of the shadow as it is, each probed once: just before and after the bank switch, and just
+    before and after the end of the copy. The tables must be idle."""
+    check, copy_cycles = s.block.commit_cycles()
+    total = check + copy_cycles
+    s.note(f"{label}: check {check} cycles, busy {total} cycles")
+    margin = COMMIT_PROBE_MARGIN
+    for delay, inside_check, inside_busy in ((check - margin, True, True), (check + margin, False, True),
+                                             (total - margin, False, True), (total + margin, False, False)):
+        old = s.block.active
+        s.write(m.REG_CMD, m.CMD_COMMIT)
+        assert s.block.commit_error == 0
+        commit_probe(s, delay, int(inside_busy), old if inside_check else 1 - old)
+        s.pause(2 * total)
+        s.read(m.REG_STATUS, 0x7)
+
+
+def dem_register_session(name, build, rng):
+    s = start_dem(name, build)
+    b = build
+    halves, setting_words = b.support_halves, b.network.word_count
+    dem_words = [m.REG_DEM, m.REG_DEM_SOURCE, m.REG_DEM_COMMIT_MASK, m.REG_DEM_COMMIT_MASK + 4]
+
+    s.note("reset values")
+    for addr in [m.REG_ID, m.REG_COMMIT_ERROR] + dem_words:
+        s.read(addr)
+    for r in range(b.mb_max):
+        for k in range(2):
+            for word in range(16):
+                s.read(perm_base(r, k) + 4 * word)
+
+    s.note("widths")
+    for value in (0xFFFFFFFF, 0, 0x5A5A5A5A, 0xA5A5A5A5):
+        for addr in dem_words:
+            s.write(addr, value)
+            s.read(addr)
+    for r in range(b.mb_max):
+        for k in range(2):
+            for word in range(16):
+                value = 0xFFFFFFFF if r in (0, b.mb_max - 1) else int(rng.integers(1 << 32))
+                s.write(perm_base(r, k) + 4 * word, value)
+    for r in range(b.mb_max):
+        for k in range(2):
+            for word in range(16):
+                s.read(perm_base(r, k) + 4 * word)
+    assert s.block.read_config(perm_base(0, 0) + 4 * m.PERM_SETTING_WORD) == min(0xFFFFFFFF, (1 << b.network.bits) - 1)
+
+    s.note("unmapped permutation rows and neighbours")
+    for r in range(b.mb_max, 8):
+        for k in range(2):
+            for word in (0, 1, 3, 15):
+                s.read(perm_base(r, k) + 4 * word)
+                assert s.write(perm_base(r, k) + 4 * word, 0xFFFFFFFF) == 1
+    for addr in (0x128, 0x13C, 0x480, 0x7FC, 0xC00, 0xFFC):
+        s.read(addr)
+        assert s.write(addr, 0xFFFFFFFF) == 1
+    for addr in (m.REG_DEM + 1, m.REG_DEM_COMMIT_MASK + 2, 0x803, 0x1801, 0x3002):
+        s.read(addr, 0)
+        assert s.write(addr, 0xFFFFFFFF) == 1
+
+    s.note("table space")
+    mapped, unmapped = dem_table_addresses(b)
+    for addr in mapped:
+        assert s.write(addr, int(rng.integers(1 << 32))) == 0
+    for addr in mapped:
+        s.read(addr)
+    for addr in unmapped:
+        s.read(addr)
+        assert s.write(addr, 0xFFFFFFFF) == 1
+    for word in range(b.llr_words):
+        s.write(m.REG_LLR_DEM + 4 * word, int(rng.integers(1 << 32)))
+    for logical in range(m.LOGICALS):
+        for half in range(halves):
+            s.write(m.REG_SUPPORT_DEM + 8 * logical + 4 * half, int(rng.integers(1 << 32)))
+    for word in range(b.llr_words):
+        s.read(m.REG_LLR_DEM + 4 * word)
+    for logical in range(m.LOGICALS):
+        for half in range(halves):
+            s.read(m.REG_SUPPORT_DEM + 8 * logical + 4 * half)
+
+    s.note("byte strobes")
+    strobed = dem_words + [perm_base(0, 1), perm_base(1, 0) + 4, perm_base(1, 1) + 4 * m.PERM_SETTING_WORD,
+                           perm_base(b.mb_max - 1, 0) + 4 * (m.PERM_SETTING_WORD + setting_words - 1),
+                           m.REG_LLR_DEM, m.REG_SUPPORT_DEM + 8]
+    for addr in strobed:
+        for strobes in (0x1, 0x6, 0x8, 0x0):
+            s.write_strobed(addr, int(rng.integers(1 << 32)), strobes)
+            s.read(addr)
+
+    s.note("a bank with DEM columns for the commit tests")
+    code = small_dem_code("regs", 2, 2, 4, seed=61, rounds=2) if b is m.SMALL else codes.random_code(
+        "regs", 2, 4, 16, 4, seed=61, logicals=2, rounds=2)
+    columns = [[(0, 1), (1, 2)], [(0, 3)], [(1, 0), (1, 1)]]
+    description = dem.Dem.from_columns(b.z_max, columns, rows=code.mb, nx=3, commit_mask=0b111)
+    for r in range(b.mb_max):
+        for k in range(2):
+            for word in range(16):
+                if s.block.read_config(perm_base(r, k) + 4 * word):
+                    s.write(perm_base(r, k) + 4 * word, 0)
+    for addr in dem_words:
+        s.write(addr, 0)
+    priors = rng.integers(2, 12, size=(code.nb, code.z))
+    s.program(code, priors, commit=False)
+    s.program_dem(description, [5, 6, 7], [[1, 0, 1], [0, 1, 1]])
+    s.write(m.REG_IRQ_STATUS, m.IRQ_BITS)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_STATUS, 0x7)
+
+    s.note("refused during a commit")
+    kept = [(m.REG_DEM, 1), (perm_base(0, 0), 0), (m.REG_LLR_DEM, 0x7F7F7F7F), (m.REG_DEM_COMMIT_MASK, 0),
+            (perm_base(1, 1) + 4 * m.PERM_MASK_WORD, 0xF), (m.REG_SUPPORT_DEM, 0xF), (m.REG_DEM_SOURCE, 0x101),
+            (perm_base(0, 1) + 4 * m.PERM_SETTING_WORD, 0x3), (m.REG_DEM_COMMIT_MASK + 4, 1)]
+    for first in range(0, len(kept), 3):
+        s.write(m.REG_CMD, m.CMD_COMMIT)
+        for addr, value in kept[first : first + 3]:
+            s.lines.append(f"X {addr:04x} {value:08x}")
+        s.lines.append(f"X {m.REG_CMD:04x} {m.CMD_COMMIT:08x}")
+        s.pause(200)
+        for addr, _ in kept[first : first + 3]:
+            s.read(addr)
+    s.read(m.REG_IRQ_STATUS, 0x3)
+
+    s.note("commit times")
+    probe_commit_times(s, "NX 3, DEM words written")
+    s.write(m.REG_DEM, 0)
+    probe_commit_times(s, "NX 0, DEM words written")
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_STATUS, 0x7)
+
+    s.note("rules 11 to 13")
+    k, lane, column = description.connections(code.mb, code.z)[0][0]
+    rule11, rule12, rule13 = (1 << m.CERR_DEM_SLOTS), (1 << m.CERR_DEM_EDGES), (1 << m.CERR_DEM_COMMIT)
+    s.write(m.REG_DEM, b.z_max + 1)
+    commit_case(s, "rule 11: NX above Z_MAX", rule11)
+    s.write(m.REG_DEM, 3)
+    s.program_perm(0, 1 - k, (1, *benes.route(b.network, [(lane, column)])))
+    commit_case(s, f"rule 12: check (0,{lane}) on DEM column {column} through both slots", rule12)
+    s.program_perm(0, 1 - k, description.perms[0][1 - k])
+    s.program_sliding(1, 1, (1 << code.nb) - 1)
+    s.write(m.REG_DEM_COMMIT_MASK, 0b110 & ~(1 << column))
+    commit_case(s, "rule 13: sliding, a committed DEM column left out of the mask", rule13)
+    s.write(m.REG_DEM, b.z_max + 1)
+    s.program_perm(0, 1 - k, (1, *benes.route(b.network, [(lane, column)])))
+    commit_case(s, "rules 11, 12 and 13", rule11 | rule12 | rule13)
+    s.write(m.REG_DEM, 0)
+    commit_case(s, "NX 0 with the same slots", 0)
+    s.write(m.REG_DEM, 3)
+    s.program_perm(0, 1 - k, description.perms[0][1 - k])
+    s.write(m.REG_DEM_COMMIT_MASK, 0b111)
+    commit_case(s, "restored", 0)
+    return s
+
+
+def test_dem_registers(rng):
+    return dem_register_session("dem_registers", m.FULL, rng)
+
+
+def test_dem_registers_small(rng):
+    return dem_register_session("dem_registers_small", m.SMALL, rng)
+
+
+def commit_case(s, label, expected):
+    s.note(label)
+    s.commit()
+    if expected is None:
+        assert s.block.commit_error
+    else:
+        assert s.block.commit_error == expected, (label, hex(s.block.commit_error), hex(expected))
+    s.read(m.REG_COMMIT_ERROR)
+    s.read(m.REG_STATUS, 0x7)
+    s.read(m.REG_IRQ_STATUS, 0x3)
+    s.write(m.REG_IRQ_STATUS, 0x3)
+
+
+def sparse_job(s, code, rng, p=0.01):
+    errors = (rng.random(code.n) < p).astype(np.uint8)
+    s.job(code, code.syndrome(errors).reshape(code.mb, code.z).astype(np.uint8))
+
+
+def test_dem_commit_errors(rng):
+    s = start_dem("dem_commit_errors")
+    b = s.build
+    network = b.network
+    code = codes.random_code("dem_rules", 4, 6, 8, 4, seed=62, logicals=4, rounds=2)
+    priors = rng.integers(4, 14, size=(code.nb, code.z))
+    rule11, rule12, rule13 = (1 << m.CERR_DEM_SLOTS), (1 << m.CERR_DEM_EDGES), (1 << m.CERR_DEM_COMMIT)
+
+    # column 0 of weight 6 with two edges in block-row 1, column 5 of weight 0, rows 4 to 7 stale and illegal
+    columns = [[(0, 0), (1, 1), (1, 5), (2, 2), (3, 3), (3, 7)], [(0, 4)], [(1, 2), (2, 6)], [(2, 0)], [(3, 1)], []]
+    base = dem.Dem.from_columns(b.z_max, columns, rows=code.mb, commit_mask=0b011111)
+    wide = (1, random_setting(network, rng), b.lane_mask)
+    stale = base.perms + [[wide, wide] for _ in range(code.mb, b.mb_max)]
+    base = dem.Dem(b.z_max, 6, stale, base.commit_mask)
+    dem_priors = rng.integers(-4, 20, size=6)
+    supports = (rng.random((4, 6)) < 0.5).astype(np.uint8)
+    s.program(code, priors, threshold=4, sliding=(1, 1, (1 << code.nb) - 1), commit=False)
+    s.program_dem(base, dem_priors, supports)
+    commit_case(s, "good bank: weight 6 and weight 0 columns, illegal slots at and above MB", 0)
+    s.enable()
+    for _ in range(6):
+        sparse_job(s, code, rng)
+
+    def variant(label, expected, nx=6, commit_mask=base.commit_mask, changes=(), sliding=1, source=(0, 0)):
+        perms = [list(row) for row in base.perms]
+        for r, k, slot in changes:
+            perms[r][k] = slot
+        s.program_dem(dem.Dem(b.z_max, nx, perms, commit_mask, source), clear=False)
+        s.write_changed(m.REG_SLIDING, sliding | 1 << 4)
+        commit_case(s, label, expected)
+
+    def slot(pairs):
+        setting, mask = benes.route(network, pairs)
+        return (1, setting, mask)
+
+    z = code.z
+    cases = [
+        ("rule 11: NX above Z_MAX", rule11, dict(nx=b.z_max + 1)),
+        ("rule 11: mask bit at Z", rule11,
+         dict(changes=[(0, 1, (1, base.perms[0][1][1], base.perms[0][1][2] | 1 << z))])),
+        ("rule 11: a connected column at NX, which needs no commit mask bit", rule11,
+         dict(nx=5, commit_mask=0x0F, changes=[(0, 1, slot([(1, 5)]))])),
+        ("rule 12: one check to one column through both slots", rule12,
+         dict(changes=[(2, 0, slot([(0, 3)])), (2, 1, slot([(0, 3)]))])),
+        ("rule 12: a column of weight 7", rule12,
+         dict(changes=[(2, 0, slot([(2, 0), (6, 2), (0, 3)])), (2, 1, slot([(4, 0)]))])),
+        ("rules 11 and 12: a connected column at NX of weight 7", rule11 | rule12,
+         dict(nx=4, commit_mask=0x0F, changes=[(r, 1, slot([(r + 1, 4)])) for r in range(4)]
+              + [(r, 0, slot([(7, 4)])) for r in range(3)])),
+        ("rule 12 allows weight 0, rule 13 ignores mask bits at and above NX", 0, dict(commit_mask=0xFFFF_FF1F)),
+        ("rule 13: committed row, column not in the mask", rule13, dict(commit_mask=0b011110)),
+        ("rule 13 not checked with the sliding enable clear", 0, dict(commit_mask=0, sliding=0)),
+        ("rules 11, 12 and 13 together", rule11 | rule12 | rule13,
+         dict(nx=5, commit_mask=0b011100, changes=[(2, 0, slot([(0, 3)])), (2, 1, slot([(0, 3), (5, 5)]))])),
+    ]
+    for label, expected, options in cases:
+        variant(label, expected, **options)
+        variant("restored", 0)
+        sparse_job(s, code, rng)
+
+    s.note("rules 11 to 13 with other rules")
+    s.write(m.REG_DECODE, 12 | 0 << 8 | 4 << 16)
+    variant("rules 6, 11 and 13", rule11 | rule13 | 1 << m.CERR_ITER_CAP, nx=70, commit_mask=0)
+    s.write(m.REG_DECODE, 12 | 32 << 8 | 4 << 16)
+    s.write(m.REG_ERASURE, 1)
+    variant("rule 10 with the DEM source, and rule 12", 1 << m.CERR_ERASURE | rule12, source=(1, 2),
+            changes=[(2, 0, slot([(0, 3)])), (2, 1, slot([(0, 3)]))])
+    variant("DEM source at the last flag word", 0, source=(1, 1))
+    variant("rule 10 fails with the DEM source only", 1 << m.CERR_ERASURE, source=(1, 7))
+    variant("NX 0: rule 10 ignores the DEM source", 0, nx=0, source=(1, 7))
+    s.write(m.REG_ERASURE, 0xFFFF_0000)
+
+    s.note("NX 0: rules 11 to 13 ignore the DEM fields")
+    for r in range(code.mb):
+        s.program_perm(r, 1, (1, random_setting(network, rng), b.lane_mask))
+    s.write(m.REG_DEM, 0)
+    s.write(m.REG_DEM_COMMIT_MASK, 0)
+    commit_case(s, "NX 0 with every rule of the DEM columns broken", 0)
+    for _ in range(4):
+        sparse_job(s, code, rng)
+    s.write(m.REG_DEM, 1)
+    commit_case(s, "NX 1 with the same slots", None)
+    s.read(m.REG_STATUS, 0x7)
+    s.snapshot()
+    return s
+
+
+def test_dem_off(rng):
+    """Design review row G2: NX 0 written alone, the enables set and a stale circulant left in an enabled position."""
+    s = start_dem("dem_off")
+    b = s.build
+    code = codes.random_code("dem_off", 4, 24, 16, 8, seed=63, logicals=4)
+    narrow = codes.QcCode("dem_off", 16, 16, [[(c, sh) for c, sh in row if c < 16] for row in code.rows])
+    narrow.logicals, narrow.kinds = code.logicals[:, :16], code.kinds[:16]
+    wide = codes.QcCode("dem_off", 16, 24, narrow.rows)
+    wide.logicals, wide.kinds = code.logicals, code.kinds
+    priors = rng.integers(3, 12, size=(24, 16))
+    columns = random_dem_columns(narrow, rng.integers(1, 7, size=8), rng, b.slots)
+    description = dem.Dem.from_columns(b.z_max, columns, rows=4)
+    for r in range(4):
+        description.perms[r][0] = (1,) + tuple(description.perms[r][0][1:])
+    dem_priors = rng.integers(1, 10, size=8)
+    supports = (rng.random((4, 8)) < 0.4).astype(np.uint8)
+    stale = b.slots - 2
+
+    def jobs(target, count, p=0.004):
+        for _ in range(count):
+            errors = (rng.random(narrow.n) < p).astype(np.uint8)
+            detectors = narrow.syndrome(errors).reshape(narrow.mb, narrow.z).astype(np.uint8)
+            s.job(target, detectors, int(narrow.logical_flips(errors)[0] @ (1 << np.arange(4))))
+
+    s.note("NB 16, NX 8, block-column 20 left valid in slot position 10 of every block-row")
+    s.program(narrow, priors[:16], threshold=4, commit=False)
+    for r in range(4):
+        s.write(m.REG_SLOT_BASE + 4 * (16 * r + stale), r | 20 << 8 | 1 << 16)
+    s.program_dem(description, dem_priors, supports)
+    commit_case(s, "NX 8", 0)
+    s.enable()
+    jobs(narrow, 6)
+
+    s.note("NX 0 written alone: the positions stay empty and rule 2 ignores them")
+    s.write(m.REG_DEM, 0)
+    commit_case(s, "NX 0", 0)
+    jobs(narrow, 8)
+    assert s.block.banks[s.block.active].code_rows() == narrow.rows
+
+    s.note("NB 24: block-column 20 exists and is still not connected")
+    s.write(m.REG_GEOMETRY, 4 | 24 << 4 | 16 << 9 | 1 << 16 | 4 << 20)
+    for col in range(16, 24):
+        for word in range(4):
+            s.write(m.REG_LLR_BASE + 64 * col + 4 * word,
+                    sum((int(priors[col, 4 * word + i]) & 0xFF) << (8 * i) for i in range(4)))
+        for logical in range(4):
+            s.write(m.REG_SUPPORT_BASE + 128 * col + 8 * logical, m.pack_lanes(code.logicals[logical, col]))
+    commit_case(s, "NB 24 with NX 0", 0)
+    assert s.block.banks[s.block.active].code_rows() == narrow.rows
+    jobs(wide, 8)
+    s.note("the enables cleared: position 10 is a circulant slot again")
+    for r in range(4):
+        s.program_perm(r, 0, (0,) + tuple(description.perms[r][0][1:]))
+    commit_case(s, "enables clear", 0)
+    assert all((20, r) in row for r, row in enumerate(s.block.banks[s.block.active].code_rows()))
+    jobs(wide, 6)
+    s.snapshot()
+    return s
+
+
+def test_dem_table_copy(rng):
+    """Design review row G1: the DEM words written at NX 0 reach both banks, then NX 8 is written alone."""
+    s = start_dem("dem_table_copy")
+    b = s.build
+    code = codes.random_code("dem_copy", 4, 8, 16, 6, seed=64, logicals=4)
+    priors = rng.integers(4, 12, size=(code.nb, code.z))
+    columns = random_dem_columns(code, rng.integers(2, 5, size=8), rng, b.slots)
+    description = dem.Dem.from_columns(b.z_max, columns, rows=code.mb)
+    dem_priors = [3, -2, 6, 1, 9, 2, -1, 4]
+    supports = (rng.random((4, 8)) < 0.5).astype(np.uint8)
+    s.program(code, priors, threshold=2)
+    probe_commit_times(s, "no DEM word written since reset: the copy keeps its length")
+    s.program_dem(dem.Dem(b.z_max, 0, description.perms), dem_priors, supports)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    probe_commit_times(s, "NX 0 after the DEM words were written")
+    s.enable()
+    for _ in range(3):
+        s.job(code, (rng.random((code.mb, code.z)) < 0.05).astype(np.uint8))
+    s.drain()
+    s.note("the shadow holds the DEM words after the copy")
+    for word in range(2):
+        s.read(m.REG_LLR_DEM + 4 * word)
+    for logical in range(4):
+        s.read(m.REG_SUPPORT_DEM + 8 * logical)
+
+    s.note("NX 8 written alone")
+    s.write(m.REG_DEM, 8)
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    h_dem = description.parity(code.mb, code.z).astype(np.uint8)
+    for j in range(8):
+        errors = np.zeros(8, dtype=np.uint8)
+        errors[j] = 1
+        s.job(code, (h_dem @ errors % 2).reshape(code.mb, code.z).astype(np.uint8))
+    s.note("zero syndrome: the negative DEM priors decide")
+    s.job(code, np.zeros((code.mb, code.z), dtype=np.uint8))
+    for _ in range(6):
+        errors = (rng.random(code.n) < 0.01).astype(np.uint8)
+        dem_errors = (rng.random(8) < 0.2).astype(np.uint8)
+        detectors = (code.syndrome(errors)[0] ^ (h_dem @ dem_errors % 2)).reshape(code.mb, code.z)
+        s.job(code, detectors.astype(np.uint8))
+    s.note("both banks hold the DEM words: commit back and forth")
+    s.write(m.REG_THRESHOLD, 5)
+    s.commit()
+    s.job(code, np.zeros((code.mb, code.z), dtype=np.uint8))
+    s.job(code, (h_dem[:, 2] ^ h_dem[:, 5]).reshape(code.mb, code.z).astype(np.uint8))
+    s.snapshot()
+    return s
+
+
+def tiny_code(name, z, nb, rows, rounds=1, logicals=1, support=None):
+    code = codes.QcCode(name, z, nb, rows, rounds=rounds)
+    code.kinds = np.full(nb, codes.DATA, dtype=np.uint8)
+    code.logicals = np.zeros((logicals, nb, z), dtype=np.uint8) if support is None else np.asarray(support, np.uint8)
+    return code
+
+
+def identity_slot(mask):
+    return (1, 0, mask)
+
+
+OFF = (0, 0, 0)
+
+
+def program_tiny(s, code, priors, description, dem_priors, supports, **options):
+    s.program(code, np.broadcast_to(priors, (code.nb, code.z)), commit=False, **options)
+    s.program_dem(description, dem_priors, supports)
+    s.commit()
+    assert s.block.commit_error == 0, hex(s.block.commit_error)
+    s.read(m.REG_COMMIT_ERROR)
+
+
+def random_detectors(code, count, p, rng, rows=None):
+    rows = code.mb if rows is None else rows
+    return (rng.random((count, rows, code.z)) < p).astype(np.uint8)
+
+
+def test_dem_masked_lane(rng):
+    """Design review row D1: the lane mask gates the checks, the convergence parity, the sweep and the carry."""
+    s = start_dem("dem_masked_lane", m.SMALL)
+    rows = [[(0, 0), (1, 0)], [(0, 1), (1, 3)]]
+    code = tiny_code("d1", 4, 2, rows, rounds=2)
+    description = dem.Dem(4, 2, [[identity_slot(0b0010), OFF], [identity_slot(0b0001), OFF]])
+    s.note("window mode: DEM column 1 in error, then random detectors")
+    program_tiny(s, code, 20, description, [2, 2], [[0, 1]], threshold=0)
+    s.enable()
+    one = np.zeros((2, 4), dtype=np.uint8)
+    one[0, 1] = 1
+    s.job(code, one, 1)
+    s.job(code, one)
+    other = np.zeros((2, 4), dtype=np.uint8)
+    other[1, 0] = 1
+    s.job(code, other)
+    s.job(code, one ^ other, 1)
+    for detectors in random_detectors(code, 12, 0.2, rng):
+        s.job(code, detectors)
+    s.note("iteration cap 1: the check-only sweep")
+    program_tiny(s, code, 20, description, [2, 2], [[0, 1]], threshold=0, cap=1)
+    s.job(code, one, 1)
+    for detectors in random_detectors(code, 6, 0.2, rng):
+        s.job(code, detectors)
+
+    s.note("sliding mode, C 1: DEM column 1 committed, its error in different windows")
+    sliding = dem.Dem(4, 2, description.perms, commit_mask=0b10)
+    program_tiny(s, code, 20, sliding, [2, 2], [[0, 1]], threshold=0, sliding=(1, 1, 0b11))
+    for windows in (1, 2, 3, 4):
+        for at in range(windows + 1):
+            detectors = np.zeros((windows + 1, 4), dtype=np.uint8)
+            detectors[at, 1] = 1
+            s.job(code, detectors, 1 if at < windows else 0)
+    for windows in (2, 3, 5):
+        for detectors in random_detectors(code, 3, 0.15, rng, rows=windows + 1):
+            s.job(code, detectors)
+    s.note("both DEM columns committed, OSD on")
+    both = dem.Dem(4, 2, description.perms, commit_mask=0b11)
+    program_tiny(s, code, 20, both, [2, 9], [[1, 1]], threshold=0, sliding=(1, 1, 0b11), cap=2,
+                 osd=osd_settings(k=6))
+    for windows in (1, 2, 4):
+        for detectors in random_detectors(code, 4, 0.2, rng, rows=windows + 1):
+            s.job(code, detectors)
+    s.drain()
+    s.snapshot_windows()
+    s.read_osd_statistics()
+    return s
+
+
+def d2_parts(dem_prior=10):
+    """Design review row D2: Z 3, NX 4, DEM column 3 on check (0,2) and in the support of logical 0."""
+    network = benes.Network(4)
+    setting, mask = benes.route(network, [(2, 3)])
+    code = tiny_code("d2", 3, 2, [[(0, 0), (1, 0)]])
+    return code, network, (1, setting, mask), [100, 100, 100, dem_prior]
+
+
+def test_dem_lanes_above_z(rng):
+    """Design review row D2: a DEM column at a lane at or above Z in a support, erased and an OSD candidate."""
+    s = start_dem("dem_lanes_above_z", m.SMALL)
+    code, network, slot, dem_priors = d2_parts()
+    description = dem.Dem(4, 4, [[slot, OFF]])
+    s.note("in the support of logical 0")
+    program_tiny(s, code, 100, description, dem_priors, [[0, 0, 0, 1]], threshold=0)
+    s.enable()
+    s.job(code, np.array([[0, 0, 1]], dtype=np.uint8), 1)
+    s.job(code, np.array([[0, 0, 1]], dtype=np.uint8))
+    for detectors in random_detectors(code, 6, 0.4, rng):
+        s.job(code, detectors)
+    s.note("the DEM column at lane 2 and the one at lane 3 both in the support")
+    program_tiny(s, code, 100, description, [100, 100, 3, 10], [[0, 0, 1, 1]], threshold=0)
+    s.job(code, np.array([[0, 0, 1]], dtype=np.uint8))
+
+    s.note("erased through the DEM source, and the same flag ignored by a block-column")
+    erased = dem.Dem(4, 4, [[slot, OFF]], source=(1, 0))
+    program_tiny(s, code, 100, erased, dem_priors, [[0, 0, 0, 1]], threshold=0,
+                 erasure=dict(flag_beats=1, prior=0, limit=0, sources=[(0, 0), (0, 0)]))
+    flags = np.zeros((1, 4), dtype=np.uint8)
+    flags[0, 3] = 1
+    zero = np.zeros((1, 3), dtype=np.uint8)
+    s.job(code, zero, flags=flags)
+    s.job(code, np.array([[0, 0, 1]], dtype=np.uint8), 1, flags=flags)
+    s.job(code, zero, flags=np.zeros((1, 4), dtype=np.uint8))
+    for lane in range(4):
+        word = np.zeros((1, 4), dtype=np.uint8)
+        word[0, lane] = 1
+        s.job(code, zero, flags=word)
+    ignored = dem.Dem(4, 4, [[slot, OFF]], source=(0, 0))
+    program_tiny(s, code, 100, ignored, dem_priors, [[0, 0, 0, 1]], threshold=0,
+                 erasure=dict(flag_beats=1, prior=0, limit=0, sources=[(1, 0), (1, 0)]))
+    s.job(code, zero, flags=flags)
+    s.job(code, np.array([[0, 0, 1]], dtype=np.uint8), 1, flags=flags)
+    s.read_erasure_statistics()
+
+    s.note("an OSD candidate: cap 2, DEM prior 40")
+    s.write(m.REG_ERASURE, 0xFFFF_0000)
+    s.write(m.REG_ERASURE_SOURCE_BASE, 0)
+    s.write(m.REG_ERASURE_SOURCE_BASE + 4, 0)
+    osd_priors = d2_parts(40)[3]
+    program_tiny(s, code, 100, description, osd_priors, [[0, 0, 0, 1]], threshold=0, cap=2, osd=osd_settings(k=6))
+    s.job(code, np.array([[0, 0, 1]], dtype=np.uint8), 1)
+    s.job(code, np.array([[0, 0, 1]], dtype=np.uint8))
+    for detectors in random_detectors(code, 6, 0.4, rng):
+        s.job(code, detectors)
+    s.snapshot_erasure()
+    return s
+
+
+def test_dem_stale_rows(rng):
+    """Design review row D4: slots of block-row 2 stay enabled when MB is set to 2, and an OSD run has DEM column 0,
+    which then has no edge, as a dependent candidate."""
+    s = start_dem("dem_stale_rows")
+    b = s.build
+    rows = [[(0, 0), (1, 1)], [(0, 2), (1, 0)]]
+    live = (1, *benes.route(b.network, [(2, 1)]))
+    stale = (1, 0, 0b0010)
+    three = tiny_code("d4_mb3", 4, 2, rows + [[(0, 1), (1, 3)]], rounds=3, support=np.ones((1, 2, 4)))
+    two = tiny_code("d4_mb2", 4, 2, rows, rounds=2, support=np.ones((1, 2, 4)))
+
+    s.note("MB 3, block-row 2 connects DEM column 1 at check (2,1)")
+    program_tiny(s, three, 6, dem.Dem(64, 2, [[live, OFF], [OFF, OFF], [stale, OFF]]), [1, 5], [[1, 1]],
+                 threshold=0, cap=3)
+    s.enable()
+    for detectors in random_detectors(three, 6, 0.3, rng):
+        s.job(three, detectors)
+
+    s.note("MB 2 with block-row 2 left enabled, and an illegal slot added there")
+    s.write(m.REG_GEOMETRY, 2 | 2 << 4 | 4 << 9 | 2 << 16 | 1 << 20)
+    s.program_perm(2, 1, (1, 0, b.lane_mask))
+    s.commit()
+    s.read(m.REG_COMMIT_ERROR)
+    assert s.block.commit_error == 0
+    for detectors in random_detectors(two, 8, 0.3, rng):
+        s.job(two, detectors)
+
+    s.note("OSD on: DEM column 0 has no edge and the lowest reliability")
+    s.program_osd(osd_settings(k=10))
+    s.commit()
+    detectors = random_detectors(two, 400, 0.3, rng)
+    for f in pick(osd_ran(s.block.banks[s.block.active], detectors), 12):
+        s.job(two, detectors[f])
+    s.note("K 32 against NB x Z + NX = 10 candidates")
+    s.program_osd(osd_settings(k=32))
+    s.commit()
+    detectors = random_detectors(two, 200, 0.3, rng)
+    for f in pick(osd_ran(s.block.banks[s.block.active], detectors), 6):
+        s.job(two, detectors[f])
+    for detectors in random_detectors(two, 4, 0.3, rng):
+        s.job(two, detectors)
+    s.snapshot_osd()
+    return s
+
+
+def test_dem_slots(rng):
+    """Both permutation slots of a block-row on one DEM column, weight 6 and weight 0 columns."""
+    s = start_dem("dem_slots", m.SMALL)
+    network = benes.Network(4)
+    setting, mask = benes.route(network, [(1, 0)])
+    one_row = tiny_code("both", 4, 2, [[(0, 0), (1, 0)]])
+    s.note("DEM column 0 on check 0 through slot 0 and on check 1 through slot 1, prior 120")
+    description = dem.Dem(4, 1, [[identity_slot(0b0001), (1, setting, mask)]])
+    program_tiny(s, one_row, 100, description, [120], [[1]], threshold=0, cap=1)
+    s.enable()
+    s.job(one_row, np.array([[0, 1, 0, 0]], dtype=np.uint8))
+    s.job(one_row, np.array([[1, 1, 0, 0]], dtype=np.uint8))
+    s.job(one_row, np.array([[1, 0, 0, 0]], dtype=np.uint8))
+    program_tiny(s, one_row, 100, description, [-120], [[1]], threshold=0, cap=4)
+    for detectors in random_detectors(one_row, 8, 0.3, rng):
+        s.job(one_row, detectors)
+
+    s.note("a weight 6 column and a weight 0 column over three block-rows")
+    rows = [[(0, 0), (1, 1)], [(0, 1), (1, 2)], [(0, 3), (1, 0)]]
+    three = tiny_code("six", 4, 2, rows, rounds=3, support=np.zeros((1, 2, 4)))
+    six = [(0, 0), (0, 1), (1, 2), (1, 3), (2, 0), (2, 2)]
+    description = dem.Dem.from_columns(4, [six, []], rows=3)
+    syndrome = description.parity(3, 4)[:, 0].reshape(3, 4).astype(np.uint8)
+    zero = np.zeros((3, 4), dtype=np.uint8)
+    for dem_priors in ([2, 7], [2, -5], [2, 0]):
+        program_tiny(s, three, 30, description, dem_priors, [[0, 1]], threshold=0, cap=10)
+        s.job(three, syndrome)
+        s.job(three, zero)
+        for detectors in random_detectors(three, 4, 0.2, rng):
+            s.job(three, detectors)
+    s.note("OSD ties: a DEM column and a circulant column of equal reliability on one check")
+    lone = tiny_code("tie", 4, 1, [[(0, 0)]], support=np.array([[[1, 0, 0, 0]]]))
+    description = dem.Dem(4, 1, [[identity_slot(0b0001), OFF]])
+    check = np.array([[1, 0, 0, 0]], dtype=np.uint8)
+    for order in (0, 4):
+        program_tiny(s, lone, 9, description, [9], [[0]], threshold=0, cap=2, osd=osd_settings(k=6, order=order))
+        assert len(osd_ran(s.block.banks[s.block.active], check[None])) == 1
+        s.job(lone, check)
+        s.job(lone, check, 1)
+    s.note("weight 6 with both slots of every block-row, OSD on")
+    pairs = [[(0, 0), (0, 3), (1, 1), (1, 2), (2, 1), (2, 3)], [(0, 1), (1, 0), (2, 2)], [(0, 2), (1, 3)], []]
+    description = dem.Dem.from_columns(4, pairs, rows=3)
+    program_tiny(s, three, 12, description, [4, 3, 6, 1], [[1, 0, 1, 1]], threshold=0, cap=3,
+                 osd=osd_settings(k=6, order=2))
+    for detectors in random_detectors(three, 16, 0.25, rng):
+        s.job(three, detectors)
+    s.snapshot_osd()
+    return s
+
+
+def dem_window_variant():
+    code = codes.toric_window(4, 4, 6)
+    code.check_limits()
+    return window_variant(code, 16, seed=71)
+
+
+def test_dem_sliding(rng):
+    """Middle windows commit the DEM columns of their first C rounds: confidence, parities, OSD correction,
+    erased count and carry."""
+    s = start_dem("dem_sliding")
+    variant = dem_window_variant()
+    code = variant.code
+    priors = prior_table(code, 0.01, 0.005)
+    dem_priors = dem_prior_table(variant, 0.01, 0.005)
+    first = True
+    for commit_rounds, osd, chains in ((1, None, (0, 1, 3)), (2, osd_settings(k=24, threshold=2), (0, 1, 2))):
+        mask = dem_commit_mask(variant, commit_rounds)
+        s.note(f"{code.name} with {variant.nx} DEM columns: C {commit_rounds}, DEM commit mask {mask:#x}, "
+               f"OSD {'on' if osd else 'off'}")
+        program_variant(s, variant, priors, dem_priors, commit_mask=mask, norm=14, threshold=4, mask=0x0003,
+                        sliding=sliding_words(code, commit_rounds), osd=osd, cap=16 if osd else 32)
+        if first:
+            s.enable()
+            first = False
+        for k in chains:
+            for p in (0.006, 0.02):
+                detectors, flips = dem_attempt_errors(variant, commit_rounds, k + 1, p, 1, rng)
+                s.job(code, detectors[0], int(flips[0]), commit_rounds=commit_rounds)
+    s.drain()
+    s.snapshot_windows()
+    s.read_osd_statistics()
+
+    s.note("a DEM column left out of the commit mask is decided by the final window only")
+    mask = dem_commit_mask(variant, 1)
+    later = [j for j, t in enumerate(dem_round(variant)) if t >= 1]
+    program_variant(s, variant, priors, dem_priors, commit_mask=mask | 1 << later[-1] if later else mask, norm=14,
+                    threshold=4, mask=0x0003, sliding=sliding_words(code, 1))
+    for k in (1, 2):
+        detectors, flips = dem_attempt_errors(variant, 1, k + 1, 0.015, 1, rng)
+        s.job(code, detectors[0], int(flips[0]))
+
+    s.note("erasures: DEM source on a flag word of its own, FB 2")
+    flag_beats = 2
+    source = (1, code.rounds * flag_beats - 1)
+    program_variant(s, variant, priors, dem_priors, commit_mask=mask, source=source, norm=14, threshold=4,
+                    mask=0x0003, sliding=sliding_words(code, 1), osd=osd_settings(k=16),
+                    erasure=erasure_settings(code, flag_beats, 1))
+    for k in (0, 1, 2):
+        detectors, flips = dem_attempt_errors(variant, 1, k + 1, 0.01, 2, rng)
+        flags = dem_flags(2, (code.rounds + k) * flag_beats, 64, 0.04, rng)
+        for f in range(2):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+    s.drain()
+    s.snapshot_windows()
+    s.read_osd_statistics()
+    s.read_erasure_statistics()
+    return s
+
+
+def test_dem_erasure(rng):
+    """The DEM erasure source: DEM columns at lanes below and above Z, counted in the job and the limit."""
+    s = start_dem("dem_erasure")
+    variant = dem_variants()["bb144"]
+    code = variant.code
+    priors = prior_table(code, 0.01, 0.01)
+    dem_priors = dem_prior_table(variant, 0.01, 0.01)
+    first = True
+    for flag_beats, prior, q, limit in ((1, 0, 0.03, m.ERASED_MAX), (2, 2, 0.02, m.ERASED_MAX), (2, 0, 0.02, 3)):
+        word = flag_beats - 1
+        s.note(f"FB {flag_beats}, DEM source word {word}, erasure prior {prior}, limit {limit}")
+        program_variant(s, variant, priors, dem_priors, source=(1, word), threshold=6, mask=0x00FF,
+                        erasure=erasure_settings(code, flag_beats, prior, limit))
+        if first:
+            s.enable()
+            first = False
+        detectors, flips, _ = dem_frames(variant, 0.01, 8, rng)
+        flags = dem_flags(8, flag_beats, 64, q, rng)
+        for f in range(8):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+        for lane in (0, code.z - 1, code.z, variant.nx - 1, variant.nx, 63):
+            flags = np.zeros((flag_beats, 64), dtype=np.uint8)
+            flags[word, lane] = 1
+            s.job(code, np.zeros((code.mb, code.z), dtype=np.uint8), flags=flags)
+    s.note("the DEM source disabled: the same flags erase nothing in the DEM block-column")
+    program_variant(s, variant, priors, dem_priors, source=(0, 0), threshold=6, mask=0x00FF,
+                    erasure=erasure_settings(code, 1, 0))
+    for lane in (code.z, 20):
+        flags = np.zeros((1, 64), dtype=np.uint8)
+        flags[0, lane] = 1
+        s.job(code, np.zeros((code.mb, code.z), dtype=np.uint8), flags=flags)
+    s.snapshot_erasure()
+    return s
+
+
+def test_dem_zero(rng):
+    """Iteration zero: every active prior non-negative, DEM priors included, and no erased column."""
+    s = start_dem("dem_zero")
+    variant = dem_variants()["bb144"]
+    code = variant.code
+    priors = prior_table(code, 0.01, 0.01)
+    dem_priors = dem_prior_table(variant, 0.01, 0.01)
+    zero = np.zeros((code.mb, code.z), dtype=np.uint8)
+    program_variant(s, variant, priors, dem_priors, threshold=10, mask=0x00FF)
+    s.enable()
+    s.job(code, zero)
+    s.job(code, zero, 0x0001)
+    s.note("a prior of -1 in a DEM column below NX, then -128")
+    for value in (-1, -128, 0):
+        low = dem_priors.copy()
+        low[5] = value
+        s.program_dem_priors(low)
+        s.commit()
+        s.job(code, zero)
+        s.job(code, zero, 0x0100)
+    s.note("negative priors at and above NX are not read")
+    s.program_dem_priors(list(dem_priors) + [-7] * (64 - variant.nx))
+    s.commit()
+    s.job(code, zero)
+    s.note("a negative prior in the last DEM column")
+    low = dem_priors.copy()
+    low[-1] = -3
+    s.program_dem_priors(low)
+    s.commit()
+    s.job(code, zero)
+    s.program_dem_priors(dem_priors)
+
+    s.note("an erased DEM column, and flags at and above NX")
+    program_variant(s, variant, priors, dem_priors, source=(1, 0), threshold=10, mask=0x00FF,
+                    erasure=erasure_settings(code, 1, 3))
+    for lane in (0, variant.nx - 1, variant.nx, 63):
+        flags = np.zeros((1, 64), dtype=np.uint8)
+        flags[0, lane] = 1
+        s.job(code, zero, flags=flags)
+    s.job(code, zero, flags=np.zeros((1, 64), dtype=np.uint8))
+
+    s.note("Z 64, NX 64, FB 3: the DEM source on flag words 2 and 0, limit 2")
+    code = full_dem_code()
+    zero = np.zeros((code.mb, code.z), dtype=np.uint8)
+    columns = dem.Dem.from_columns(64, random_dem_columns(code, [3] * 64, rng, m.FULL.slots), rows=code.mb)
+    priors = rng.integers(8, 17, size=(code.nb, code.z))
+    s.program(code, priors, threshold=3, logicals=2, commit=False,
+              erasure=dict(flag_beats=3, prior=1, limit=2, sources=[(0, 0)] * code.nb))
+    s.program_dem(dem.Dem(64, 64, columns.perms), rng.integers(6, 18, size=64),
+                  (rng.random((2, 64)) < 0.1).astype(np.uint8))
+    for word in (2, 0):
+        s.write(m.REG_DEM_SOURCE, 1 | word << 8)
+        s.commit()
+        for lanes in ((0,), (63,), (1, 2), (5, 6, 7), ()):
+            flags = np.zeros((3, 64), dtype=np.uint8)
+            flags[word, list(lanes)] = 1
+            s.job(code, zero, flags=flags)
+    s.snapshot_erasure()
+    return s
+
+
+def test_dem_code_switch(rng):
+    """Commits between a bank with NX 0 and one with NX > 0, one of them while a job of the old bank is open."""
+    s = start_dem("dem_code_switch")
+    variant = dem_variants()["hgp16"]
+    dem_code = variant.code
+    plain = codes.gross_code()
+    plain_priors = prior_table(plain, 0.01, 0.01)
+    priors = prior_table(dem_code, 0.01, 0.01)
+    dem_priors = dem_prior_table(variant, 0.01, 0.01)
+    s.program(plain, plain_priors, threshold=8)
+    s.enable()
+    random_jobs(s, plain, plain_priors, 2, [0.02], rng)
+
+    def dem_jobs(count):
+        detectors, flips, _ = dem_frames(variant, 0.01, count, rng)
+        for f in range(count):
+            s.job(dem_code, detectors[f], int(flips[f]))
+
+    s.note("commit to NX 64 while the last jobs of the NX 0 bank decode")
+    program_variant(s, variant, priors, dem_priors, threshold=8)
+    dem_jobs(3)
+
+    def open_job(code, detectors, rest, then):
+        raw = m.raw_beats(detectors, code.bpr)
+        tag = s.next_tag()
+        for k in range(3):
+            s.beat(m.pack_lanes(raw[k]), tag, 0, False)
+        then()
+        for k in range(3, code.mb):
+            last = k == code.mb - 1
+            s.beat(m.pack_lanes(raw[k]), tag, 0, last, 0x5A5A if last else 0)
+        s.settle()
+        rest()
+
+    s.note("a job of the NX 64 bank open while NX 0 is committed: it keeps its bank")
+
+    def to_plain():
+        s.program(plain, plain_priors, threshold=8, commit=False)
+        s.program_dem(dem.Dem(64, 0, variant_description(variant).perms))
+        s.write(m.REG_CMD, m.CMD_COMMIT)
+        s.write(m.REG_DEM, 5)
+        s.write(m.REG_CMD, m.CMD_COMMIT)
+        for _ in range(12):
+            s.read(m.REG_ID)
+        s.read(m.REG_STATUS, 0x7)
+
+    detectors, _, _ = dem_frames(variant, 0.01, 1, rng)
+    open_job(dem_code, detectors[0], lambda: random_jobs(s, plain, plain_priors, 3, [0.01], rng), to_plain)
+
+    s.note("a job of the NX 0 bank open while NX 64 is committed")
+
+    def to_dem():
+        program_variant(s, variant, priors, dem_priors, threshold=6, commit=False)
+        s.write(m.REG_CMD, m.CMD_COMMIT)
+        for _ in range(24):
+            s.read(m.REG_ID)
+        s.read(m.REG_STATUS, 0x7)
+
+    detectors, _ = error_syndromes(plain, 0.01, 1, rng)
+    open_job(plain, detectors[0], lambda: dem_jobs(3), to_dem)
+    s.read(m.REG_STATUS, 0x7)
+    s.read(m.REG_DEM)
+    s.snapshot()
+    return s
+
+
+def test_dem_codes(rng):
+    """The DEM variants of bb144 and hgp16 in window mode, with OSD and with erasures."""
+    s = start_dem("dem_codes")
+    first = True
+    for name, rates in (("bb144", (0.005, 0.01, 0.02)), ("hgp16", (0.005, 0.01, 0.015))):
+        variant = dem_variants()[name]
+        code = variant.code
+        priors = prior_table(code, 0.01, 0.01)
+        dem_priors = dem_prior_table(variant, 0.01, 0.01)
+        s.note(f"{variant.name}: NX {variant.nx}, window mode")
+        program_variant(s, variant, priors, dem_priors, threshold=8, mask=0x00FF, norm=14)
+        if first:
+            s.enable()
+            first = False
+        for p in rates:
+            detectors, flips, _ = dem_frames(variant, p, 6, rng)
+            for f in range(6):
+                s.job(code, detectors[f], int(flips[f]))
+        s.snapshot()
+
+        s.note(f"{variant.name}: OSD, K 32, L 4, cap 8")
+        program_variant(s, variant, priors, dem_priors, threshold=8, mask=0x00FF, norm=14, cap=8,
+                        osd=osd_settings(k=32, threshold=4))
+        detectors, flips, _ = dem_frames(variant, rates[-1] * 1.5, 120, rng)
+        for f in pick(osd_ran(s.block.banks[s.block.active], detectors), 8):
+            s.job(code, detectors[f], int(flips[f]))
+        for f in range(4):
+            s.job(code, detectors[f], int(flips[f]))
+        s.snapshot_osd()
+
+        s.note(f"{variant.name}: erasures, FB 1, DEM source word 0")
+        program_variant(s, variant, priors, dem_priors, source=(1, 0), threshold=8, mask=0x00FF, norm=14,
+                        osd=osd_settings(k=16), erasure=erasure_settings(code, 1, 1))
+        detectors, flips, _ = dem_frames(variant, rates[1], 8, rng)
+        flags = dem_flags(8, 1, 64, 0.03, rng)
+        for f in range(8):
+            s.job(code, detectors[f], int(flips[f]), flags=flags[f])
+        s.snapshot_erasure()
+        s.program_osd(None)
+        s.program_erasure(0)
+    return s
+
+
+def small_dem_plan(rng):
+    """Reduced-build codes with random DEM columns: (code, description, DEM priors, DEM supports, sliding C)."""
+    plans = []
+    for index, (mb, nb, z, rounds, nx) in enumerate(((2, 3, 4, 1, 4), (3, 4, 3, 1, 4), (3, 6, 4, 3, 3),
+                                                     (3, 5, 2, 3, 2))):
+        code = small_dem_code(f"small_dem{index}", mb, nb, z, seed=80 + index, rounds=rounds)
+        columns = random_dem_columns(code, rng.integers(1, 5, size=nx), rng, m.SMALL.slots)
+        mask = 0
+        for j, checks in enumerate(columns):
+            if any(r < code.bpr for r, _ in checks):
+                mask |= 1 << j
+        description = dem.Dem.from_columns(4, columns, rows=mb, nx=nx, commit_mask=mask)
+        assert not description.rule_errors(mb, z, code.bpr if rounds > 1 else None)
+        plans.append((code, description, rng.integers(-2, 12, size=nx), (rng.random((3, nx)) < 0.5).astype(np.uint8),
+                      1 if rounds > 1 else 0))
+    return plans
+
+
+def test_dem_small(rng):
+    """Random DEM columns in the reduced build: window and sliding mode, OSD and erasures."""
+    s = start_dem("dem_small", m.SMALL)
+    first = True
+    for code, description, dem_priors, supports, commit_rounds in small_dem_plan(rng):
+        priors = rng.integers(-1, 14, size=(code.nb, code.z))
+        sliding = (1, 1, codes.required_mask(code, 1)) if commit_rounds else (0, 0, 0)
+        for osd, flag_beats in ((None, 0), (osd_settings(k=6, order=int(rng.integers(5))), 0), (None, 1),
+                                (osd_settings(k=4), 2)):
+            source = (1, int(rng.integers(code.rounds * flag_beats))) if flag_beats else (0, 0)
+            description.source = source
+            s.note(f"{code.name}: NX {description.nx}, C {commit_rounds}, OSD {'on' if osd else 'off'}, "
+                   f"FB {flag_beats}")
+            erasure = dict(flag_beats=flag_beats, prior=int(rng.integers(4)), limit=m.ERASED_MAX,
+                           sources=[(1, int(rng.integers(code.rounds * flag_beats))) for _ in range(code.nb)]
+                           ) if flag_beats else dict(flag_beats=0)
+            s.program(code, priors, norm=int(rng.integers(8, 17)), cap=int(rng.integers(1, 9)),
+                      threshold=int(rng.integers(0, 12)), mask=0x0007, sliding=sliding, osd=osd, erasure=erasure,
+                      commit=False)
+            s.program_dem(description, dem_priors, supports)
+            s.commit()
+            assert s.block.commit_error == 0, hex(s.block.commit_error)
+            if first:
+                s.enable()
+                first = False
+            for _ in range(6):
+                windows = int(rng.integers(1, 4)) if commit_rounds else 1
+                rows = code.mb + (windows - 1) * code.bpr
+                detectors = (rng.random((rows, code.z)) < 0.2).astype(np.uint8)
+                flags = None
+                if flag_beats:
+                    flags = (rng.random(((rows // code.bpr) * flag_beats, 4)) < 0.15).astype(np.uint8)
+                s.job(code, detectors, int(rng.integers(1 << 16)) if rng.random() < 0.3 else 0, flags=flags)
+        s.drain()
+        s.snapshot_windows()
+        s.read_osd_statistics()
+        s.read_erasure_statistics()
+    return s
+
+
+def full_dem_code():
+    code = codes.random_code("full_dem", 8, 24, 64, 10, seed=91, rounds=1)
+    code.check_limits()
+    return code
+
+
+def test_dem_full_size(rng):
+    """64 DEM columns on a full-size code, many of weight 6, both permutation slots of every block-row in use."""
+    s = start_dem("dem_full_size")
+    code = full_dem_code()
+    columns = random_dem_columns(code, [6] * 48 + list(rng.integers(0, 4, size=16)), rng, m.FULL.slots)
+    description = dem.Dem.from_columns(64, columns, rows=code.mb)
+    assert not description.rule_errors(code.mb, code.z)
+    h_dem = description.parity(code.mb, code.z).astype(np.int64)
+    dem_priors = rng.integers(6, 18, size=64)
+    supports = (rng.random((16, 64)) < 0.1).astype(np.uint8)
+    priors = rng.integers(8, 17, size=(code.nb, code.z))
+    s.program(code, priors, threshold=3, commit=False)
+    s.program_dem(description, dem_priors, supports)
+    s.commit()
+    assert s.block.commit_error == 0
+    s.enable()
+    for p in (0.002, 0.004, 0.008):
+        for _ in range(2):
+            errors = (rng.random(code.n) < p).astype(np.int64)
+            dem_errors = (rng.random(64) < 2 * p).astype(np.int64)
+            detectors = (code.syndrome(errors)[0] ^ (h_dem @ dem_errors % 2)).reshape(code.mb, code.z)
+            s.job(code, detectors.astype(np.uint8), int(rng.integers(1 << 16)))
+    s.snapshot()
+    s.note("OSD on, K 32")
+    s.program_osd(osd_settings(k=32, threshold=2))
+    s.write(m.REG_DECODE, 12 | 2 << 8 | 16 << 16)
+    s.commit()
+    for _ in range(4):
+        errors = (rng.random(code.n) < 0.012).astype(np.int64)
+        dem_errors = (rng.random(64) < 0.05).astype(np.int64)
+        detectors = (code.syndrome(errors)[0] ^ (h_dem @ dem_errors % 2)).reshape(code.mb, code.z)
+        s.job(code, detectors.astype(np.uint8), int(rng.integers(1 << 16)))
+    s.snapshot_osd()
+    return s
+
+
 TESTS = {
     "zero_syndrome": test_zero_syndrome,
     "trapping_set": test_trapping_set,
@@ -2726,6 +3934,22 @@ TESTS = {
     "erasure_more_commit": test_erasure_more_commit,
     "erasure_more_flag_rule_a": test_erasure_more_flag_rule_a,
     "erasure_bins": test_erasure_bins,
+    "dem_registers": test_dem_registers,
+    "dem_registers_small": test_dem_registers_small,
+    "dem_commit_errors": test_dem_commit_errors,
+    "dem_off": test_dem_off,
+    "dem_table_copy": test_dem_table_copy,
+    "dem_masked_lane": test_dem_masked_lane,
+    "dem_lanes_above_z": test_dem_lanes_above_z,
+    "dem_stale_rows": test_dem_stale_rows,
+    "dem_slots": test_dem_slots,
+    "dem_sliding": test_dem_sliding,
+    "dem_erasure": test_dem_erasure,
+    "dem_zero": test_dem_zero,
+    "dem_code_switch": test_dem_code_switch,
+    "dem_codes": test_dem_codes,
+    "dem_small": test_dem_small,
+    "dem_full_size": test_dem_full_size,
 }
 
 
