@@ -109,13 +109,15 @@ formal_tasks = $(sort $(shell awk '/^\[/ { tasks = ($$0 == "[tasks]"); next } ta
 FORMAL_TASKS := $(foreach file,$(FORMAL_FILES),$(addprefix $(file).,$(call formal_tasks,dv/formal/$(file).sby)))
 
 # make -j starts the tasks in this order, the longest first
-FORMAL_FIRST := latency_osd.prove_z3 core_order.order core_order_osd.progress core_order_osd.cover \
-                core_order_osd.bmc core_idle_osd.join osd.solved latency_osd.prove_z2 core_order.progress \
-                core_idle_osd.idle ingest_handoff.prove \
+FORMAL_FIRST := latency_osd.prove_z3 core_order.order core_order_osd.progress core_order.progress_dem \
+                core_order_osd.cover core_order_osd.bmc core_idle_osd.join osd.solved latency.prove_dem_z2 \
+                latency.prove_dem_z4 latency_osd.prove_z2 core_order.progress core_idle_osd.idle core_order.bmc_dem \
+                ingest_handoff.prove latency.prove_dem_z3 \
                 latency_osd.cover_z3 latency.prove_z4 latency_osd.cover_z2 latency_osd.cover_z4 store_hold.prove \
-                core_idle_osd.cover core_idle.prove latency.prove_z2 latency.prove_z3 converged_osd.bmc_z4 \
-                converged_osd.bmc_z3 converged.bmc_z4 converged.bmc_z3 converged_osd.bmc_z2 prior.bmc_z4 prior.bmc_z3 \
-                prior.bmc_z2
+                core_idle_osd.cover core_idle.prove latency.prove_z2 latency.prove_z3 osd.time_dem \
+                converged.bmc_dem_z4 converged.bmc_dem_z3 converged_osd.bmc_z4 \
+                converged_osd.bmc_z3 converged.bmc_z4 converged.cover_dem_z3 converged.bmc_dem_z2 converged.bmc_z3 \
+                converged_osd.bmc_z2 prior.bmc_z4 prior.bmc_z3 prior.bmc_z2
 FORMAL_ORDER := $(filter $(FORMAL_TASKS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: $(FORMAL_FILES:%=formal-%) $(FORMAL_TASKS:%=formal-%)

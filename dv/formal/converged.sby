@@ -1,6 +1,6 @@
 [tasks]
-bmc_z2 bmc_z3 bmc_z4: bmc
-cover_z2 cover_z3 cover_z4: cover
+bmc_z2 bmc_z3 bmc_z4 bmc_dem_z2 bmc_dem_z3 bmc_dem_z4: bmc
+cover_z2 cover_z3 cover_z4 cover_dem_z3: cover
 
 [options]
 bmc: mode bmc
@@ -14,12 +14,16 @@ bmc: abc scleanup; bmc3
 cover: smtbmc yices
 
 [script]
-bmc_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-bmc_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-bmc_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-cover_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-cover_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-cover_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+bmc_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+bmc_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+bmc_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 -G WINDOW_FIRST_FREE=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+cover_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+cover_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+cover_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+bmc_dem_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 -G WINDOW_FIRST_FREE=1 -G DEM=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+bmc_dem_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G WINDOW_FIRST_FREE=1 -G DEM=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+bmc_dem_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 -G WINDOW_FIRST_FREE=1 -G DEM=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+cover_dem_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G DEM=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 select -assert-count 2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 cutpoint w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 prep -top imb_formal_core
@@ -28,6 +32,7 @@ prep -top imb_formal_core
 rtl/imb_pkg.sv
 rtl/imb_ram_1p.sv
 rtl/imb_fifo.sv
+rtl/imb_benes.sv
 rtl/imb_shifter.sv
 rtl/imb_shifter_net.sv
 rtl/imb_posterior.sv

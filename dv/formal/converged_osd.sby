@@ -17,9 +17,9 @@ bmc: abc scleanup; bmc3
 cover: smtbmc yices
 
 [script]
-z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 -G WINDOW_FIRST_FREE=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G WINDOW_FIRST_FREE=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 -G WINDOW_FIRST_FREE=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 -G WINDOW_FIRST_FREE=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G WINDOW_FIRST_FREE=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 -G WINDOW_FIRST_FREE=1 -G OSD=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 select -assert-count 2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 cutpoint w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 prep -top imb_formal_core
@@ -28,6 +28,7 @@ prep -top imb_formal_core
 rtl/imb_pkg.sv
 rtl/imb_ram_1p.sv
 rtl/imb_fifo.sv
+rtl/imb_benes.sv
 rtl/imb_shifter.sv
 rtl/imb_shifter_net.sv
 rtl/imb_posterior.sv

@@ -23,10 +23,14 @@ module imb_formal_core
     parameter int unsigned BANK_Z = 0,
     // 1 drops the holds of data that only cut paths read (descriptor tag and
     // outcome, syndromes) and assumes rule 10 on the reset cycle's input only
-    parameter bit DATA_CUT = 1'b0
+    parameter bit DATA_CUT = 1'b0,
+    // 1 gives both banks DEM columns: the DEM test code with FIXED_CODE 1,
+    // any DEM fields, settings and masks under commit rules 10 to 13 with FIXED_CODE 0
+    parameter bit DEM = 1'b0
 ) (
     input logic                                 clk_i,
     input bank_cfg_array_t                      free_cfg_i,
+    input bank_perm_array_t                     free_perm_i,
     input job_desc_t                            ingest_core_desc_i,
     input logic                                 ingest_core_desc_valid_i,
     input window_syndrome_t [      WINDOWS-1:0] ingest_core_syndrome_i,
@@ -57,10 +61,83 @@ module imb_formal_core
   // port (input slice, descriptor queue), so the window time is checked less these.
   localparam int unsigned HANDOFF_CYCLES = 2;
 
-  // fixed test code: MB 2, NB 4, one round of two beats
+  // fixed test code: MB 2, NB 4 (NB 3 with DEM columns), one round of two beats
   localparam int unsigned TEST_MB = 2;
-  localparam int unsigned TEST_NB = 4;
-  localparam logic [NB_MAX-1:0] TEST_COMMIT_MASK = NB_MAX'('b0111);
+  localparam int unsigned TEST_NB = DEM ? 3 : 4;
+  localparam logic [NB_MAX-1:0] TEST_COMMIT_MASK = DEM ? NB_MAX'('b0011) : NB_MAX'('b0111);
+  localparam int unsigned TEST_NX = 3;
+  // DEM columns with an edge in row 0: 0 and 2 at Z 2, 0 to 2 otherwise
+  localparam lane_mask_t TEST_DEM_COMMIT_MASK = (TEST_Z == 2) ? Z_MAX'('b0101) : Z_MAX'('b0111);
+
+  typedef logic [Z_MAX-1:0][BENES_LOG-1:0] perm_source_t;
+
+  // pi of a setting, by the network of the interface specification: output lane i holds input lane pi(i)
+  function automatic perm_source_t perm_source(logic [PERM_SETTING_W-1:0] setting);
+    logic [BENES_N-1:0][BENES_LOG-1:0] lanes;
+    logic [BENES_LOG-1:0] swap;
+    int unsigned distance;
+    int unsigned low;
+    int unsigned high;
+    for (int lane = 0; lane < BENES_N; lane++) begin
+      lanes[lane] = BENES_LOG'(lane);
+    end
+    for (int stage = 0; stage < BENES_STAGES; stage++) begin
+      distance = (stage < 2 * BENES_LOG - 2 - stage) ? stage : 2 * BENES_LOG - 2 - stage;
+      for (int k = 0; k < BENES_N / 2; k++) begin
+        low = ((k >> distance) << (distance + 1)) | (k & ((1 << distance) - 1));
+        high = low + (1 << distance);
+        if (setting[stage*(BENES_N/2)+k]) begin
+          swap = lanes[low];
+          lanes[low] = lanes[high];
+          lanes[high] = swap;
+        end
+      end
+    end
+    return lanes[Z_MAX-1:0];
+  endfunction
+
+  function automatic logic perm_position(bank_cfg_t cfg, int row, int slot);
+    logic enabled;
+    enabled = 1'b0;
+    for (int k = 0; k < PERM_SLOTS; k++) begin
+      if ((slot == PERM_FIRST_SLOT + k) && cfg.dem.perm_enable[row][k]) begin
+        enabled = 1'b1;
+      end
+    end
+    return enabled;
+  endfunction
+
+  // DEM test code of the reduced build, NX 3, routed by the model's router.
+  // Edges (check lane, DEM column) by Z:
+  //   Z 2: row 0 (0,2) (1,0) and (0,0), row 1 (0,1) (1,2)
+  //   Z 3: row 0 (0,2) (2,0) and (1,0) (2,1), row 1 (0,1) (1,2)
+  //   Z 4: row 0 (0,2) (1,0) (3,1) and (2,0), row 1 (0,1) (2,2)
+  // Row 2 is outside the code and keeps a stale enabled slot.
+  function automatic bank_perm_t test_perm();
+    bank_perm_t perm;
+    perm = '0;
+    perm[2][0] = '{mask: Z_MAX'('b0001), setting: '0};
+    case (TEST_Z)
+      2: begin
+        perm[0][0] = '{mask: Z_MAX'('b0011), setting: PERM_SETTING_W'(5)};
+        perm[0][1] = '{mask: Z_MAX'('b0001), setting: PERM_SETTING_W'(0)};
+        perm[1][0] = '{mask: Z_MAX'('b0011), setting: PERM_SETTING_W'(43)};
+      end
+      3: begin
+        perm[0][0] = '{mask: Z_MAX'('b0101), setting: PERM_SETTING_W'(4)};
+        perm[0][1] = '{mask: Z_MAX'('b0110), setting: PERM_SETTING_W'(5)};
+        perm[1][0] = '{mask: Z_MAX'('b0011), setting: PERM_SETTING_W'(43)};
+      end
+      default: begin
+        perm[0][0] = '{mask: Z_MAX'('b1011), setting: PERM_SETTING_W'(37)};
+        perm[0][1] = '{mask: Z_MAX'('b0100), setting: PERM_SETTING_W'(43)};
+        perm[1][0] = '{mask: Z_MAX'('b0101), setting: PERM_SETTING_W'(1)};
+      end
+    endcase
+    return perm;
+  endfunction
+
+  localparam bank_perm_t TEST_PERM = DEM ? test_perm() : '0;
 
   function automatic bank_cfg_t test_code(logic sliding);
     bank_cfg_t cfg;
@@ -70,15 +147,31 @@ module imb_formal_core
     cfg.geometry.z = Z_W'(TEST_Z);
     cfg.geometry.rounds = MB_W'(1);
     cfg.geometry.beats_per_round = MB_W'(2);
-    // shift (row + column) mod Z, all columns but the last in row 0
-    for (int row = 0; row < TEST_MB; row++) begin
-      for (int col = 0; col < TEST_NB - 1 + row; col++) begin
-        cfg.rows[row][col] = '{
-            valid: 1'b1,
-            col: COL_W'(col),
-            shift: SHIFT_W'((row + col) % TEST_Z)
-        };
+    if (!DEM) begin
+      // shift (row + column) mod Z, all columns but the last in row 0
+      for (int row = 0; row < TEST_MB; row++) begin
+        for (int col = 0; col < TEST_NB - 1 + row; col++) begin
+          cfg.rows[row][col] = '{
+              valid: 1'b1,
+              col: COL_W'(col),
+              shift: SHIFT_W'((row + col) % TEST_Z)
+          };
+        end
       end
+    end else begin
+      // Row 0 has columns 0 and 1 and both permutation slots, over a stale
+      // circulant in slot 2 that the enable hides. Row 1 has columns 1 and 2,
+      // permutation slot 0 and column 0 in slot 3, whose enable is clear.
+      cfg.rows[0][0] = '{valid: 1'b1, col: COL_W'(0), shift: SHIFT_W'(0)};
+      cfg.rows[0][1] = '{valid: 1'b1, col: COL_W'(1), shift: SHIFT_W'(1 % TEST_Z)};
+      cfg.rows[0][2] = '{valid: 1'b1, col: COL_W'(2), shift: SHIFT_W'(2 % TEST_Z)};
+      cfg.rows[1][0] = '{valid: 1'b1, col: COL_W'(1), shift: SHIFT_W'(2 % TEST_Z)};
+      cfg.rows[1][1] = '{valid: 1'b1, col: COL_W'(2), shift: SHIFT_W'(3 % TEST_Z)};
+      cfg.rows[1][3] = '{valid: 1'b1, col: COL_W'(0), shift: SHIFT_W'(1 % TEST_Z)};
+      cfg.dem.nx = NX_W'(TEST_NX);
+      cfg.dem.perm_enable[0] = 2'b11;
+      cfg.dem.perm_enable[1] = 2'b01;
+      cfg.dem.perm_enable[2] = 2'b01;
     end
     cfg.norm = NORM_RESET;
     cfg.iter_cap = ITER_W'(CAP_LIMIT);
@@ -96,6 +189,9 @@ module imb_formal_core
       cfg.sliding.enable = 1'b1;
       cfg.sliding.commit_rounds = MB_W'(1);
       cfg.sliding.commit_mask = TEST_COMMIT_MASK;
+      if (DEM) begin
+        cfg.dem.commit_mask = TEST_DEM_COMMIT_MASK;
+      end
     end
     return cfg;
   endfunction
@@ -115,11 +211,56 @@ module imb_formal_core
         ok = ok && (int'(cfg.erasure.source[col].word) < words);
       end
     end
+    if ((cfg.erasure.flag_beats != '0) && (cfg.dem.nx != '0) && cfg.dem.source.enable) begin
+      ok = ok && (int'(cfg.dem.source.word) < words);
+    end
     return ok;
   endfunction
 
+  // commit rules 11 to 13
+  function automatic logic dem_valid(bank_cfg_t cfg, bank_perm_t perm);
+    logic ok;
+    perm_source_t [PERM_SLOTS-1:0] source;
+    logic [Z_MAX-1:0][MB_W+1:0] weight;
+    int unsigned column;
+    ok = (int'(cfg.dem.nx) <= Z_MAX);
+    weight = '0;
+    for (int row = 0; row < MB_MAX; row++) begin
+      for (int k = 0; k < PERM_SLOTS; k++) begin
+        source[k] = perm_source(perm[row][k].setting);
+      end
+      for (int k = 0; k < PERM_SLOTS; k++) begin
+        for (int lane = 0; lane < Z_MAX; lane++) begin
+          if ((row < int'(cfg.geometry.mb)) && cfg.dem.perm_enable[row][k]
+              && perm[row][k].mask[lane]) begin
+            column = int'(source[k][lane]);
+            ok = ok && (lane < int'(cfg.geometry.z)) && (column < int'(cfg.dem.nx));
+            weight[column] += 1'b1;
+            if (cfg.sliding.enable
+                && (row < int'(cfg.sliding.commit_rounds) * int'(cfg.geometry.beats_per_round))
+                && (column < int'(cfg.dem.nx))) begin
+              ok = ok && cfg.dem.commit_mask[column];
+            end
+          end
+        end
+      end
+      // no check reaches one DEM column through both slots
+      for (int lane = 0; lane < Z_MAX; lane++) begin
+        if ((row < int'(cfg.geometry.mb)) && (cfg.dem.perm_enable[row] == '1)
+            && perm[row][0].mask[lane] && perm[row][1].mask[lane]
+            && (source[0][lane] == source[1][lane])) begin
+          ok = 1'b0;
+        end
+      end
+    end
+    for (int lane = 0; lane < Z_MAX; lane++) begin
+      ok = ok && (weight[lane] <= (MB_W + 2)'(COL_WEIGHT_MAX));
+    end
+    return ok || (cfg.dem.nx == '0);
+  endfunction
+
   // commit rules of the interface specification, cap limited for the proof
-  function automatic logic bank_valid(bank_cfg_t cfg);
+  function automatic logic bank_valid(bank_cfg_t cfg, bank_perm_t perm);
     logic ok;
     logic [NB_MAX-1:0][MB_W:0] weight;
     ok = (cfg.geometry.mb >= MB_W'(1)) && (cfg.geometry.mb <= MB_W'(MB_MAX))
@@ -142,7 +283,8 @@ module imb_formal_core
     weight = '0;
     for (int row = 0; row < MB_MAX; row++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        if ((row < int'(cfg.geometry.mb)) && cfg.rows[row][slot].valid) begin
+        if ((row < int'(cfg.geometry.mb)) && cfg.rows[row][slot].valid
+            && !perm_position(cfg, row, slot)) begin
           ok = ok && (cfg.rows[row][slot].col < COL_W'(cfg.geometry.nb))
                && (int'(cfg.rows[row][slot].shift) < int'(cfg.geometry.z));
           for (int other = 0; other < slot; other++) begin
@@ -160,8 +302,13 @@ module imb_formal_core
     for (int col = 0; col < NB_MAX; col++) begin
       ok = ok && (weight[col] <= (MB_W + 1)'(COL_WEIGHT_MAX));
     end
-    return ok && erasure_valid(cfg);
+    return ok && erasure_valid(cfg) && dem_valid(cfg, perm);
   endfunction
+
+  if (FIXED_CODE && !(bank_valid(TEST_CODE, TEST_PERM) && bank_valid(TEST_CODE_SLIDING, TEST_PERM)))
+  begin : g_test_code_check
+    $error("test code fails the commit rules");
+  end
 
   // O(b), from the start of the pass to its result
   function automatic logic [OSD_AGE_W-1:0] osd_bound(logic [NB_W-1:0] nb, logic [OSD_K_W-1:0] k);
@@ -169,15 +316,20 @@ module imb_formal_core
                       + 2 * ((int'(k) + OSD_GROUP - 1) / OSD_GROUP));
   endfunction
 
+  // block-columns of a walk, NB + 1 with DEM columns
+  function automatic logic [NB_W-1:0] walk_columns(bank_cfg_t cfg);
+    return cfg.geometry.nb + NB_W'(cfg.dem.nx != '0);
+  endfunction
+
   // J(b), and J(b) + O(b) with OSD enabled
   function automatic logic [CYCLES_W-1:0] job_bound(bank_cfg_t cfg);
     int unsigned issue;
     int unsigned cycles;
     issue = (int'(cfg.geometry.mb) > int'(PIPE_DEPTH)) ? int'(cfg.geometry.mb) : PIPE_DEPTH;
-    cycles = JOB_FIXED_CYCLES + 2 * int'(cfg.geometry.nb) + (int'(cfg.iter_cap) + 1) * issue
+    cycles = JOB_FIXED_CYCLES + 2 * int'(walk_columns(cfg)) + (int'(cfg.iter_cap) + 1) * issue
              + 3 * PIPE_DEPTH;
     if (cfg.osd.enable) begin
-      cycles += int'(osd_bound(cfg.geometry.nb, cfg.osd.k));
+      cycles += int'(osd_bound(walk_columns(cfg), cfg.osd.k));
     end
     return CYCLES_W'(cycles);
   endfunction
@@ -208,13 +360,16 @@ module imb_formal_core
   bank_cfg_array_t                           store_cfg;
   bank_cfg_array_t                           cfg_last_q;
   bank_cfg_array_t                           cfg_first;
+  bank_perm_array_t                          store_perm;
+  bank_perm_array_t                          perm_last_q;
   logic            [BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
   logic            [BANKS-1:0][CYCLES_W-1:0] window_cycles;
 
   // The configuration is taken in the reset cycle and held, which the
   // search handles far better than a free input assumed equal to its last value.
   always_ff @(posedge clk_i) begin
-    cfg_last_q <= store_cfg;
+    cfg_last_q  <= store_cfg;
+    perm_last_q <= store_perm;
   end
 
   always_comb begin
@@ -224,9 +379,21 @@ module imb_formal_core
         store_cfg[bank].erasure = started_q ? cfg_last_q[bank].erasure : free_cfg_i[bank].erasure;
         cfg_first[bank] = (bank == 1) ? TEST_CODE_SLIDING : TEST_CODE;
         cfg_first[bank].erasure = free_cfg_i[bank].erasure;
+        if (DEM) begin
+          store_cfg[bank].dem.source = started_q ? cfg_last_q[bank].dem.source
+                                                 : free_cfg_i[bank].dem.source;
+          cfg_first[bank].dem.source = free_cfg_i[bank].dem.source;
+        end
+        store_perm[bank] = TEST_PERM;
       end else begin
         cfg_first[bank] = free_cfg_i[bank];
         store_cfg[bank] = started_q ? cfg_last_q[bank] : free_cfg_i[bank];
+        store_perm[bank] = started_q ? perm_last_q[bank] : free_perm_i[bank];
+        if (!DEM) begin
+          cfg_first[bank].dem = '0;
+          store_cfg[bank].dem = '0;
+          store_perm[bank] = '0;
+        end
       end
       store_job_cycles[bank] = job_bound(store_cfg[bank]);
       window_cycles[bank] = window_bound(store_cfg[bank]);
@@ -235,8 +402,8 @@ module imb_formal_core
 
   always_comb begin
     if (!FIXED_CODE) begin
-      assume (bank_valid(store_cfg[0]));
-      assume (bank_valid(store_cfg[1]));
+      assume (bank_valid(store_cfg[0], store_perm[0]));
+      assume (bank_valid(store_cfg[1], store_perm[1]));
       if (BANK_Z != 0) begin
         assume (store_cfg[0].geometry.z == Z_W'(BANK_Z));
         assume (store_cfg[1].geometry.z == Z_W'(BANK_Z));
@@ -274,6 +441,7 @@ module imb_formal_core
   row_slots_t    [  MB_MAX-1:0] core_osd_rows;
   window_syndrome_t             core_osd_residual;
   lane_mask_t                   core_osd_lane_valid;
+  lane_mask_t                   core_osd_dem_active;
   logic          [   COL_W-1:0] osd_core_post_col;
   osd_result_t                  osd_core_result;
   window_syndrome_t             osd_core_patch;
@@ -284,6 +452,7 @@ module imb_formal_core
       .clk_i                      (clk_i),
       .rst_ni                     (rst_ni),
       .store_cfg_i                (store_cfg),
+      .store_perm_i               (store_perm),
       .ingest_core_desc_i         (ingest_core_desc_i),
       .ingest_core_desc_valid_i   (ingest_core_desc_valid_i),
       .core_ingest_desc_ready_o   (core_ingest_desc_ready),
@@ -304,6 +473,7 @@ module imb_formal_core
       .core_osd_rows_o            (core_osd_rows),
       .core_osd_residual_o        (core_osd_residual),
       .core_osd_lane_valid_o      (core_osd_lane_valid),
+      .core_osd_dem_active_o      (core_osd_dem_active),
       .osd_core_post_col_i        (osd_core_post_col),
       .osd_core_result_i          (osd_core_result),
       .osd_core_patch_i           (osd_core_patch),
@@ -341,7 +511,7 @@ module imb_formal_core
       osd_left_q <= '0;
     end else if (core_osd_start.valid) begin
       osd_pending_q <= 1'b1;
-      osd_left_q <= osd_bound(core_osd_start.nb, core_osd_start.k) - 1'b1;
+      osd_left_q <= osd_bound(core_osd_start.nb + NB_W'(core_osd_start.dem), core_osd_start.k) - 1'b1;
     end else if (core_osd_abort || osd_result_valid) begin
       osd_pending_q <= 1'b0;
     end else if (osd_pending_q) begin
@@ -764,6 +934,36 @@ module imb_formal_core
       end
     end
 
+    // and over the active DEM columns, committed ones only for a middle window
+    if (DEM) begin : g_dem_conf
+      lane_mask_t dem_lanes;
+      lane_mask_t dem_mask_expected;
+
+      always_comb begin
+        for (int lane = 0; lane < Z_MAX; lane++) begin
+          dem_lanes[lane] = (NX_W'(lane) < decode_cfg.dem.nx);
+        end
+      end
+
+      assign dem_mask_expected = dem_lanes & (decode_middle_q ? decode_cfg.dem.commit_mask : '1);
+
+      always_comb begin
+        if (rst_ni) begin
+          assert (!core_conf_start.valid || (core_conf_start.dem == (decode_cfg.dem.nx != '0)));
+          assert (!(core_conf_start.valid && core_conf_start.dem)
+                  || (core_conf_start.dem_mask == dem_mask_expected));
+        end
+      end
+
+      always_comb begin
+        if (rst_ni) begin
+          cover (watch_hit && token_take && (core_decision_token.status == STATUS_DECODED)
+                 && (store_cfg[watch_desc.bank].dem.nx != '0) && (core_decision_token.iterations != '0));
+          cover (watch_hit && watch_desc.middle && (store_cfg[watch_desc.bank].dem.nx != '0));
+        end
+      end
+    end
+
     always_comb begin
       if (rst_ni) begin
         cover (watch_hit && (core_decision_token.status == STATUS_DECODED)
@@ -788,6 +988,7 @@ module imb_formal_core
 
   if (PROPERTY == PROPERTY_CONVERGED) begin : g_converged
     post_word_t       [NB_MAX-1:0] post;
+    post_word_t                    dem_post;
     lane_mask_t       [MB_MAX-1:0] hard_syndrome;
     window_syndrome_t              token_syndrome;
     logic                          syndrome_match;
@@ -795,15 +996,28 @@ module imb_formal_core
     assign post = u_core.u_posterior.post_q;
     assign token_syndrome = ingest_core_syndrome_i[core_decision_token.window];
 
-    // syndrome of the hard decision over the test code
+    if (DEM) begin : g_dem_post
+      assign dem_post = u_core.u_posterior.dem_q;
+    end else begin : g_no_dem_post
+      assign dem_post = '0;
+    end
+
+    // syndrome of the hard decision over the test code, DEM edges by the
+    // network of the specification
     always_comb begin
       hard_syndrome = '0;
       for (int row = 0; row < TEST_MB; row++) begin
         for (int lane = 0; lane < TEST_Z; lane++) begin
           for (int slot = 0; slot < SLOTS; slot++) begin
-            if (TEST_CODE.rows[row][slot].valid) begin
+            if (TEST_CODE.rows[row][slot].valid && !perm_position(TEST_CODE, row, slot)) begin
               hard_syndrome[row][lane] ^= post[TEST_CODE.rows[row][slot].col]
                   [(lane + int'(TEST_CODE.rows[row][slot].shift)) % TEST_Z][POST_W-1];
+            end
+          end
+          for (int k = 0; k < PERM_SLOTS; k++) begin
+            if (TEST_CODE.dem.perm_enable[row][k] && TEST_PERM[row][k].mask[lane]) begin
+              hard_syndrome[row][lane] ^=
+                  dem_post[perm_source(TEST_PERM[row][k].setting)[lane]][POST_W-1];
             end
           end
         end
@@ -833,6 +1047,24 @@ module imb_formal_core
         cover (token_first && (core_decision_token.status == STATUS_DECODED)
                && core_decision_token.converged && (core_decision_token.iterations != '0)
                && (token_syndrome != '0));
+      end
+    end
+
+    if (DEM) begin : g_dem_cover
+      lane_mask_t dem_hard;
+
+      always_comb begin
+        for (int lane = 0; lane < Z_MAX; lane++) begin
+          dem_hard[lane] = dem_post[lane][POST_W-1] && (lane < TEST_NX);
+        end
+      end
+
+      always_comb begin
+        if (rst_ni) begin
+          cover (token_first && (core_decision_token.status == STATUS_DECODED)
+                 && core_decision_token.converged && (core_decision_token.iterations != '0)
+                 && (dem_hard != '0));
+        end
       end
     end
   end

@@ -10,10 +10,12 @@ module imb_formal_core_osd
     parameter bit READY_ALWAYS = 1'b0,
     parameter int unsigned TEST_Z = 3,
     parameter bit WINDOW_FIRST_FREE = 1'b0,
-    parameter bit SLIDING = 1'b1
+    parameter bit SLIDING = 1'b1,
+    parameter bit DEM = 1'b0
 ) (
     input logic                                 clk_i,
     input bank_cfg_array_t                      free_cfg_i,
+    input bank_perm_array_t                     free_perm_i,
     input job_desc_t                            ingest_core_desc_i,
     input logic                                 ingest_core_desc_valid_i,
     input window_syndrome_t [      WINDOWS-1:0] ingest_core_syndrome_i,
@@ -38,10 +40,12 @@ module imb_formal_core_osd
       .TEST_Z           (TEST_Z),
       .WINDOW_FIRST_FREE(WINDOW_FIRST_FREE),
       .SLIDING          (SLIDING),
-      .OSD              (1'b1)
+      .OSD              (1'b1),
+      .DEM              (DEM)
   ) u_harness (
       .clk_i                      (clk_i),
       .free_cfg_i                 (free_cfg_i),
+      .free_perm_i                (free_perm_i),
       .ingest_core_desc_i         (ingest_core_desc_i),
       .ingest_core_desc_valid_i   (ingest_core_desc_valid_i),
       .ingest_core_syndrome_i     (ingest_core_syndrome_i),
@@ -71,6 +75,7 @@ module imb_formal_core_osd
   row_slots_t       [MB_MAX-1:0] rows_last_q;
   window_syndrome_t              residual_last_q;
   lane_mask_t                    lanes_last_q;
+  lane_mask_t                    dem_active_last_q;
   logic                          pending_last_q;
 
   assign rst_ni = u_harness.rst_ni;
@@ -95,6 +100,7 @@ module imb_formal_core_osd
     rows_last_q <= u_harness.core_osd_rows;
     residual_last_q <= u_harness.core_osd_residual;
     lanes_last_q <= u_harness.core_osd_lane_valid;
+    dem_active_last_q <= u_harness.core_osd_dem_active;
     pending_last_q <= pending;
   end
 
@@ -130,6 +136,7 @@ module imb_formal_core_osd
         assert (u_harness.core_osd_rows == rows_last_q);
         assert (u_harness.core_osd_residual == residual_last_q);
         assert (u_harness.core_osd_lane_valid == lanes_last_q);
+        assert (u_harness.core_osd_dem_active == dem_active_last_q);
       end
     end
 

@@ -2,7 +2,9 @@ module imb_formal_osd
   import imb_pkg::*;
 #(
     // 0 pass time, 1 solved result reproduces the residual
-    parameter int unsigned PROPERTY = 0
+    parameter int unsigned PROPERTY = 0,
+    // 1 lets a start carry the DEM word, with free active lanes and column views
+    parameter bit DEM = 1'b0
 ) (
     input logic                                 clk_i,
     input logic                                 rst_ni,
@@ -18,7 +20,9 @@ module imb_formal_osd
     input post_word_t                           post_osd_word_i,
     input logic             [SUPPORT_ROW_W-1:0] store_osd_support_rdata_i,
     input post_word_t       [       NB_MAX-1:0] free_post_i,
-    input osd_start_t                           free_job_i
+    input osd_start_t                           free_job_i,
+    input lane_mask_t                           free_dem_active_i,
+    input bank_view_array_t                     free_view_i
 );
 
   localparam int unsigned PROPERTY_TIME = 0;
@@ -51,6 +55,13 @@ module imb_formal_osd
     assume (rst_ni == started_q);
   end
 
+  // DEM inputs, held while a pass runs
+  lane_mask_t       core_osd_dem_active;
+  bank_view_array_t store_osd_view;
+
+  assign core_osd_dem_active = DEM ? free_dem_active_i : '0;
+  assign store_osd_view = DEM ? free_view_i : '0;
+
   // unit under proof
   logic             [        COL_W-1:0] osd_post_col;
   table_req_t                           osd_store_support_req;
@@ -70,6 +81,8 @@ module imb_formal_osd
       .core_osd_tap_col_i       (core_osd_tap_col_i),
       .core_osd_tap_word_i      (core_osd_tap_word_i),
       .core_osd_lane_valid_i    (core_osd_lane_valid_i),
+      .core_osd_dem_active_i    (core_osd_dem_active),
+      .store_osd_view_i         (store_osd_view),
       .osd_post_col_o           (osd_post_col),
       .post_osd_word_i          (post_osd_word_i),
       .osd_store_support_req_o  (osd_store_support_req),
@@ -92,7 +105,7 @@ module imb_formal_osd
     end else if (core_osd_start_i.valid) begin
       pending_q <= 1'b1;
       age_q <= AGE_W'(1);
-      bound_q <= osd_bound(core_osd_start_i.nb, core_osd_start_i.k);
+      bound_q <= osd_bound(core_osd_start_i.nb + NB_W'(core_osd_start_i.dem), core_osd_start_i.k);
     end else if (core_osd_abort_i || osd_core_result.valid) begin
       pending_q <= 1'b0;
       age_q <= '0;
@@ -101,10 +114,26 @@ module imb_formal_osd
     end
   end
 
+  lane_mask_t       dem_active_last_q;
+  bank_view_array_t view_last_q;
+
+  always_ff @(posedge clk_i) begin
+    dem_active_last_q <= core_osd_dem_active;
+    view_last_q <= store_osd_view;
+  end
+
+  always_comb begin
+    if (pending_q) begin
+      assume (core_osd_dem_active == dem_active_last_q);
+      assume (store_osd_view == view_last_q);
+    end
+  end
+
   // the core starts a pass only from its finish state and aborts only in its OSD state
   always_comb begin
     if (core_osd_start_i.valid) begin
       assume (start_legal(core_osd_start_i));
+      assume (DEM || !core_osd_start_i.dem);
       assume (!pending_q);
       assume (!core_osd_abort_i);
     end
@@ -125,7 +154,8 @@ module imb_formal_osd
 
     always_comb begin
       if (rst_ni) begin
-        cover (osd_core_result.valid && (bound_q == osd_bound(NB_W'(NB_MAX), OSD_K_W'(K_MAX))));
+        cover (osd_core_result.valid
+               && (bound_q == osd_bound(NB_W'(NB_MAX + int'(DEM)), OSD_K_W'(K_MAX))));
       end
     end
   end

@@ -8,10 +8,11 @@ module imb_formal_store_hold
     input bank_event_t       decision_store_release_i,
     input table_req_t        core_store_llr_req_i,
     input table_req_t        conf_store_support_req_i,
-    input logic        [8:0] watch_bit_i
+    input logic        [9:0] watch_bit_i
 );
 
-  localparam int unsigned BANK_BITS = $bits(bank_cfg_t);
+  // flop fields, permutation slots and column view of a bank
+  localparam int unsigned BANK_BITS = $bits(bank_cfg_t) + $bits(bank_perm_t) + $bits(bank_view_t);
   localparam int unsigned JOBS_W = 3;
   localparam int unsigned BANK_ROW_BIT = TABLE_ADDR_W - 1;
 
@@ -21,6 +22,8 @@ module imb_formal_store_hold
   logic                                              store_active_bank;
   logic                                              store_configured;
   logic            [        BANKS-1:0][CYCLES_W-1:0] store_job_cycles;
+  bank_perm_array_t                                  store_perm;
+  bank_view_array_t                                  store_view;
   logic            [    LLR_ROW_W-1:0]               store_core_llr_rdata;
   logic            [SUPPORT_ROW_W-1:0]               store_conf_support_rdata;
 
@@ -48,6 +51,8 @@ module imb_formal_store_hold
       .store_active_bank_o       (store_active_bank),
       .store_configured_o        (store_configured),
       .store_job_cycles_o        (store_job_cycles),
+      .store_perm_o              (store_perm),
+      .store_view_o              (store_view),
       .ingest_store_bind_i       (ingest_store_bind_i),
       .decision_store_release_i  (decision_store_release_i),
       .core_store_llr_req_i      (core_store_llr_req_i),
@@ -139,7 +144,7 @@ module imb_formal_store_hold
   end
 
   // one watched flop bit per bank, chosen freely
-  logic [      8:0] watch_bit_q;
+  logic [      9:0] watch_bit_q;
   logic [BANKS-1:0] watch_value;
   logic [BANKS-1:0] watch_value_q;
   logic [BANKS-1:0] bank_in_use;
@@ -150,7 +155,7 @@ module imb_formal_store_hold
   end
 
   always_comb begin
-    assume (watch_bit_i < 9'(BANK_BITS));
+    assume (watch_bit_i < 10'(BANK_BITS));
     if (started_q) begin
       assume (watch_bit_i == watch_bit_q);
     end
@@ -159,7 +164,7 @@ module imb_formal_store_hold
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_watch
     logic [BANK_BITS-1:0] bank_bits;
 
-    assign bank_bits = store_cfg[bank];
+    assign bank_bits = {store_view[bank], store_perm[bank], store_cfg[bank]};
     assign watch_value[bank] = bank_bits[watch_bit_i];
     assign bank_in_use[bank] = (jobs_q[bank] != '0)
                                || (ingest_store_bind_i.valid

@@ -2,8 +2,11 @@
 prove_z2 cover_z2: z2
 prove_z3 cover_z3: z3
 prove_z4 cover_z4: z4
-prove_z2 prove_z3 prove_z4: prove
-cover_z2 cover_z3 cover_z4: cover
+prove_dem_z2: dem_z2
+prove_dem_z3 cover_dem_z3: dem_z3
+prove_dem_z4: dem_z4
+prove_z2 prove_z3 prove_z4 prove_dem_z2 prove_dem_z3 prove_dem_z4: prove
+cover_z2 cover_z3 cover_z4 cover_dem_z3: cover
 
 [options]
 prove: mode prove
@@ -16,9 +19,12 @@ prove: abc scleanup; pdr
 cover: smtbmc yices
 
 [script]
-z2: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-z3: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-z4: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z2: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z3: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z4: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+dem_z2: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G DEM=1 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+dem_z3: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G DEM=1 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+dem_z4: read_slang -DIMB_SMALL -G PROPERTY=2 -G FIXED_CODE=1 -G READY_ALWAYS=1 -G DEM=1 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 select -assert-count 5 w:*u_core.post_core_read_word_s1 w:*u_core.post_core_wb_flip_s4 w:*u_core.shift_cn_word_s2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 cutpoint w:*u_core.post_core_read_word_s1 w:*u_core.post_core_wb_flip_s4 w:*u_core.shift_cn_word_s2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 prep -top imb_formal_core
@@ -27,6 +33,7 @@ prep -top imb_formal_core
 rtl/imb_pkg.sv
 rtl/imb_ram_1p.sv
 rtl/imb_fifo.sv
+rtl/imb_benes.sv
 rtl/imb_shifter.sv
 rtl/imb_shifter_net.sv
 rtl/imb_posterior.sv

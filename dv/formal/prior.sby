@@ -16,15 +16,16 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-z2: read_slang -DIMB_SMALL -G PROPERTY=4 -G FIXED_CODE=0 -G BANK_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-z3: read_slang -DIMB_SMALL -G PROPERTY=4 -G FIXED_CODE=0 -G BANK_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-z4: read_slang -DIMB_SMALL -G PROPERTY=4 -G FIXED_CODE=0 -G BANK_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z2: read_slang -DIMB_SMALL -G PROPERTY=4 -G FIXED_CODE=0 -G BANK_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z3: read_slang -DIMB_SMALL -G PROPERTY=4 -G FIXED_CODE=0 -G BANK_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+z4: read_slang -DIMB_SMALL -G PROPERTY=4 -G FIXED_CODE=0 -G BANK_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 prep -top imb_formal_core
 
 [files]
 rtl/imb_pkg.sv
 rtl/imb_ram_1p.sv
 rtl/imb_fifo.sv
+rtl/imb_benes.sv
 rtl/imb_shifter.sv
 rtl/imb_shifter_net.sv
 rtl/imb_posterior.sv

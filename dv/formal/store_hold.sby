@@ -12,12 +12,13 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -DIMB_SMALL imb_pkg.sv imb_ram_1p.sv imb_commit_check.sv imb_store_table.sv imb_store_fields.sv imb_store_access.sv imb_store_banks.sv imb_code_store.sv imb_formal_store_hold.sv --top imb_formal_store_hold
+read_slang -DIMB_SMALL imb_pkg.sv imb_ram_1p.sv imb_benes.sv imb_commit_check.sv imb_store_table.sv imb_store_fields.sv imb_store_access.sv imb_store_banks.sv imb_code_store.sv imb_formal_store_hold.sv --top imb_formal_store_hold
 prep -top imb_formal_store_hold
 
 [files]
 rtl/imb_pkg.sv
 rtl/imb_ram_1p.sv
+rtl/imb_benes.sv
 rtl/imb_commit_check.sv
 rtl/imb_store_table.sv
 rtl/imb_store_fields.sv

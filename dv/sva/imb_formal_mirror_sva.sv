@@ -425,6 +425,15 @@ module imb_formal_core_mirror_sva
     core_conf_start_o.valid
     |-> (((core_conf_start_o.col_mask ^ col_mask_expected) & decode_columns) == '0));
 
+  // the DEM word of the pass: its lanes below NX, committed ones only in a middle window
+  a_conf_dem_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    core_conf_start_o.valid
+    |-> (core_conf_start_o.dem == (decode_cfg.dem.nx != '0))
+        && (!core_conf_start_o.dem
+            || (core_conf_start_o.dem_mask
+                == (decode_dem_lanes & (decode_middle_q ? decode_cfg.dem.commit_mask : '1)))));
+
   // converged only when the hard decision reproduces the syndrome
   a_converged_syndrome :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -530,7 +539,9 @@ module imb_formal_store_mirror_sva
     input logic                               llr_write,
     input logic            [TABLE_ADDR_W-1:0] llr_addr,
     input logic                               support_write,
-    input logic            [TABLE_ADDR_W-1:0] support_addr
+    input logic            [TABLE_ADDR_W-1:0] support_addr,
+    input bank_perm_array_t                   store_perm_o,
+    input bank_view_array_t                   store_view_o
 );
 
   localparam int unsigned JOBS_W = 3;
@@ -544,6 +555,8 @@ module imb_formal_store_mirror_sva
     logic                   held_next;
     logic                   held_last_q;
     bank_cfg_t              cfg_last_q;
+    bank_perm_t             perm_last_q;
+    bank_view_t             view_last_q;
 
     assign bind_hit = ingest_store_bind_i.valid && (ingest_store_bind_i.bank == BANK_W'(bank));
     assign release_hit = decision_store_release_i.valid
@@ -568,7 +581,9 @@ module imb_formal_store_mirror_sva
     end
 
     always_ff @(posedge clk_i) begin
-      cfg_last_q <= store_cfg_o[bank];
+      cfg_last_q  <= store_cfg_o[bank];
+      perm_last_q <= store_perm_o[bank];
+      view_last_q <= store_view_o[bank];
     end
 
     // a bank with a job bound keeps its fields and table rows
@@ -578,6 +593,10 @@ module imb_formal_store_mirror_sva
     a_fields_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_last_q |-> (store_cfg_o[bank] == cfg_last_q));
+
+    a_perm_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_last_q |-> (store_perm_o[bank] == perm_last_q) && (store_view_o[bank] == view_last_q));
 
     a_llr_rows_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -790,7 +809,8 @@ module imb_formal_osd_join_mirror_sva
     input logic             [  NB_W-1:0] job_nb,
     input bank_cfg_array_t               store_cfg,
     input bank_cfg_t                     job_cfg,
-    input logic             [BANK_W-1:0] job_bank
+    input logic             [BANK_W-1:0] job_bank,
+    input lane_mask_t                    core_osd_dem_active
 );
 
   logic              pending_q;
@@ -851,6 +871,8 @@ module imb_formal_osd_join_mirror_sva
       core_osd_residual
   ) && $stable(
       core_osd_lane_valid
+  ) && $stable(
+      core_osd_dem_active
   ));
 
   // no pass outlives its job, and the posteriors hold while one runs

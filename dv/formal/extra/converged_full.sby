@@ -1,6 +1,6 @@
 [tasks]
 prove_z2 prove_z4: plain
-prove_z3: swept
+prove_z3 prove_dem_z3: swept
 
 [options]
 mode prove
@@ -11,9 +11,10 @@ plain: abc pdr
 swept: abc scleanup; pdr
 
 [script]
-prove_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-prove_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
-prove_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+prove_z2: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=2 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+prove_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+prove_dem_z3: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=3 -G DEM=1 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
+prove_z4: read_slang -DIMB_SMALL -G PROPERTY=1 -G FIXED_CODE=1 -G SLIDING=0 -G TEST_Z=4 imb_pkg.sv imb_ram_1p.sv imb_fifo.sv imb_benes.sv imb_shifter.sv imb_shifter_net.sv imb_posterior.sv imb_check_state.sv imb_cnp.sv imb_cn_array.sv imb_scheduler.sv imb_convergence.sv imb_core_carry.sv imb_core_attempt.sv imb_core_osd.sv imb_core_init.sv imb_core_control.sv imb_core.sv imb_confidence.sv imb_formal_core.sv --top imb_formal_core
 select -assert-count 2 w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 cutpoint w:*u_core.cn_core_delta_s4 w:*u_core.core_conf_post_word_o
 prep -top imb_formal_core
@@ -22,6 +23,7 @@ prep -top imb_formal_core
 rtl/imb_pkg.sv
 rtl/imb_ram_1p.sv
 rtl/imb_fifo.sv
+rtl/imb_benes.sv
 rtl/imb_shifter.sv
 rtl/imb_shifter_net.sv
 rtl/imb_posterior.sv
