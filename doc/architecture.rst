@@ -17,12 +17,14 @@ Block diagram
                |                                 decoder core -------+   statistics
    APB -> register file <-> code store (2 banks)        |
                               geometry, slots,          |
+                              permutation slots,        |
                               LLR and support tables    |
                                                         v
                 layer scheduler -> posteriors -> 12 forward shifters -> 64 check processors
-                                      ^                                   + check state
+                                   DEM word      2 forward networks       + check state
+                                      ^                                   |
                                       +--------- 12 inverse shifters <----+
-                                      |
+                                      |          2 inverse networks
                                       +-> convergence, confidence pass
 
 Units
@@ -40,7 +42,8 @@ Units
    * - code store
      - ``imb_code_store``, ``imb_store_access``, ``imb_store_fields``, ``imb_store_banks``, ``imb_store_table``,
        ``imb_commit_check``
-     - two configuration banks, commit check, bank drain tracking, re-sync copy, LLR and support tables
+     - two configuration banks with their permutation slots and column views, commit check, bank drain tracking,
+       re-sync copy, LLR and support tables
    * - syndrome ingest
      - ``imb_ingest``, ``imb_ingest_slice``
      - input slice, stream framing and errors, detector formation, two window buffers, bank binding, admission rule
@@ -57,10 +60,11 @@ Units
      - per-iteration syndrome check on the hard decision and flip tracking
    * - posterior unit
      - ``imb_posterior``
-     - posterior storage, 12-port crossbar read, initialization, delta write-back
+     - posterior storage with the DEM word, 12-port crossbar read, initialization, delta write-back
    * - shifter network
-     - ``imb_shifter_net``, ``imb_shifter``
-     - 12 forward and 12 inverse cyclic shifters for any lifting size
+     - ``imb_shifter_net``, ``imb_shifter``, ``imb_benes``
+     - 12 forward and 12 inverse cyclic shifters for any lifting size, and the forward and inverse permutation
+       networks of the two permutation slot positions
    * - check-node array
      - ``imb_cn_array``, ``imb_cnp``, ``imb_check_state``
      - 64 check processors and the compressed check state
@@ -549,21 +553,20 @@ Detector-error-model columns
 ----------------------------
 
 The DEM columns are the lanes of one more posterior word, the DEM word, and connect to checks through the two
-permutation slots of each block-row. This section gives the arithmetic and the datapath that the interface
-specification (Detector-error-model columns) asks for. The model implements it bit for bit. The RTL of this release
-does not implement it yet.
+permutation slots of each block-row. This section describes the arithmetic and the datapath that implement the
+interface specification (Detector-error-model columns). The model follows the same arithmetic bit for bit.
 
 Arithmetic
 ~~~~~~~~~~
 
 The DEM word holds Z_MAX posteriors in the format of the other posteriors. At initialization lane j < NX takes its
-prior from the 25th word of the LLR table (word NB_MAX of each bank), after the erasure merge, and lanes j >= NX take
-0. In a layer, slot position SLOTS - 2 + k (k = 0, 1) of block-row r is permutation slot k when NX > 0 and its
-enable is set, and an empty position when NX = 0 and its enable is set. Its input at check lane i is the DEM posterior of lane pi_k(i) as read by the layer, and the edge is
-active when mask bit i is set and i < Z. The check-node arithmetic treats the edge like any other: Q, the minimum
-search over the 12 inputs, the sign product and the new message are unchanged, with a per-lane, per-input activity
-in place of the per-slot one. The compressed check state, with its 12 signs and the index of min1 among the 12 slot
-positions, is unchanged.
+prior from the DEM row of the LLR table (row NB_MAX of the bank, the 25th at full size), after the erasure merge, and
+lanes j >= NX take 0. In a layer, slot position SLOTS - 2 + k (k = 0, 1) of block-row r is permutation slot k when
+NX > 0 and its enable is set, and an empty position when NX = 0 and its enable is set. Its input at check lane i is
+the DEM posterior of lane pi_k(i) as read by the layer, and the edge is active when mask bit i is set and i < Z. The
+check-node arithmetic treats the edge like any other. Q, the minimum search over the 12 inputs, the sign product and
+the new message are unchanged, with a per-lane, per-input activity in place of the per-slot one. The compressed
+check state, with its 12 signs and the index of min1 among the 12 slot positions, is unchanged.
 
 The deltas of permutation slot k pass the inverse network, inactive edges sending 0, so that DEM lane j receives
 delta_k(j) from the check lane connected to it, or 0. The write-back of the DEM word computes
@@ -579,7 +582,7 @@ Schedule and convergence
 
 The block-column mask of a layer gains one bit for the DEM word, set when the layer has an enabled permutation slot
 and NX > 0. The least-overlap rule of the scheduler counts it like any other bit. With NX = 0 the bit is 0 and the
-order is unchanged. The hazard rule is the one of circulant columns: the write-back adds a delta to the value held
+order is unchanged. The hazard rule is the one of circulant columns. The write-back adds a delta to the value held
 at the time of the write, so a stale read of the DEM word loses no update.
 
 The convergence unit evaluates every active check with the hard decisions of its active inputs, permutation slots
@@ -587,35 +590,97 @@ included with their per-lane activity, and the write-back's flip detection cover
 The check-only sweep after the cap and its residual use the same per-lane activity. The iteration-zero test counts
 the priors of the lanes j < NX of the DEM word and their erased flags.
 
+Initialization and erasures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With NX > 0 the initialization walk reads the DEM row of the LLR table after the last circulant block-column, so it
+takes one more cycle. The decoder registers the lanes j < NX of the job when it takes the descriptor, and the DEM word
+uses them in place of the lanes below Z. Its erasure merge takes ``CFG_DEM_SOURCE`` in place of a block-column
+source. The erased-column count is formed per lane. A circulant block-column gives all its lanes the bit of
+``CFG_COMMIT_MASK``, the DEM word gives each lane its bit of ``CFG_DEM_COMMIT_MASK``, and in a job or a final window
+every erased lane counts.
+
 Confidence, post-processor and carry
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The confidence pass reads the DEM word and the 25th word of the support table in one more cycle after the NB
-circulant block-columns, with the lanes j < NX active, masked in a middle window by the DEM commit mask. The
-post-processor's two selection walks take the same extra word, and a DEM candidate's rows come from the column view
-of the bank: for each DEM column the list of its at most 6 checks (block-row, check lane), which the commit check
-derives and the code store holds in flops for both banks. The builder reads a DEM candidate's rows from the list
-instead of deriving them from the slot table, several candidates a cycle as before, so O(b) keeps its form. The carry
-sweep ANDs the DEM hard decisions with the DEM commit mask, passes the result through the forward network of each
-permutation slot of a retained row, masks it with the slot's lane mask and XORs it into the row, as it does for the
-committed circulant slots. The carry patch of the post-processor takes DEM candidates' rows from the column view.
+The confidence pass reads the DEM word and the DEM row of the support table in one more cycle after the NB circulant
+block-columns. In that cycle the lane mask of the pass is the set of lanes j < NX, ANDed with ``CFG_DEM_COMMIT_MASK``
+in a middle window, in place of the lanes below Z.
+
+The post-processor's first walk taps the same words from the confidence pass, and its second walk reads the DEM word
+after the NB circulant block-columns, so the DEM word is one more block-column in O(b). Both walks count the lanes
+j < NX of the DEM word as active columns. Ties of the key order fall to the circulant column, because the DEM word
+comes last in both walks. In the correction and in the carry patch a DEM candidate counts through its bit of the DEM
+commit mask, and a circulant candidate through its block-column's bit of ``CFG_COMMIT_MASK``.
+
+A DEM candidate's rows come from the column view of the bank. For each DEM column it holds the list of its at most 6
+edges (block-row and check lane), which the commit check derives and the code store holds in flops for both banks.
+A DEM column has at most two checks in one block-row, one per permutation slot, so the builder sets, in every
+block-row, the check of the first and of the last edge of the list in that row. The first takes the comparator that a
+circulant candidate uses and the last a second one, so the builder still takes several candidates a cycle and O(b)
+keeps its form with NB + 1.
+
+A carry issue reads the DEM word through the crossbar with the lanes outside ``CFG_DEM_COMMIT_MASK`` forced to 0,
+whose hard decisions are then 0. The word passes the forward network of each permutation slot of the retained row,
+and the convergence unit's parity path XORs the hard decisions of the active check lanes into the row, as it does
+for the committed circulant slots.
 
 Datapath
 ~~~~~~~~
 
-A permutation slot needs no crossbar port: the DEM word enters a forward network beside the barrel shifter of its
-slot position, and the slot's kind selects which output feeds the check processors. The mask joins the slot's valid
-bit as a per-lane activity. The deltas of the two permutation slot positions leave the check array through an
-inverse network beside their inverse shifters. The network has 11 multiplexer levels at full size, against 5 for the
-crossbar and 6 for the shifter together, so the stage-1 and stage-4 paths are the new long paths. D stays 4, and the
-unit is synthesized at full size as soon as it exists.
+A slot row registered by the scheduler names the DEM word (column NB_MAX) at every enabled permutation slot
+position, and the posterior unit presents the DEM word at that index of its crossbar. A permutation slot therefore
+reads the DEM word through the crossbar port of its slot position and needs no port of its own. The valid bit of an
+enabled position is cleared when the core takes the descriptor, whatever NX holds, so no unit of the decoder treats
+the position as a circulant slot.
 
-The commit check derives the DEM edges one permutation slot a cycle. It passes the lane indices and the mask bits
-of the slot through one inverse network, which gives for each DEM lane j the check lane connected to it and whether
-it is connected. From these it checks rules 11 to 13 and appends each connection to the column view of its DEM
-column, counting the edges. The settings and masks of both banks (2 x 8 x 2 x 416 bits at full size) and the column
-views (2 x 64 x 6 x 10 bits) are flops, and the DEM words use the 25th words of the table RAMs, so no memory is
-added.
+The network (``imb_benes``) is the Benes network of the interface specification, built as 2n - 1 levels of N/2
+two-way switches with the stage order reversed for the inverse. Lanes at and above Z_MAX enter as 0 and are dropped
+at the output. At full size it has 11 levels of two-input multiplexers, and the pipeline depth D stays 4.
+
+In stage 1 the word read for a permutation slot position passes the forward network of that position beside its
+barrel shifter (``imb_shifter_net``), and the kind of the position (permutation slot or not) selects which
+output enters the stage-2 register. The
+settings and masks of the issued block-row are selected from the flops of the job's bank in the code store. They are
+not copied with the job, because the bank never changes while a job is bound to it. With the layer the core
+registers only the kind of each permutation slot position and its per-lane activity (mask AND lanes below Z). The
+check-node array and the convergence unit take that activity in place of the slot valid bit and the lane mask for
+the two positions.
+
+Stage 4 takes the setting, kind and activity of its block-row one cycle ahead, from the layer held in stage 3, and
+registers them, so the inverse networks start from flops. The deltas of the two positions have their inactive check
+lanes set to 0 and pass the inverse network of their position beside the inverse shifters. Every output lane of the
+inverse network is a DEM column, so no lane mask follows it. The posterior unit writes the DEM word back in every
+stage-4 cycle of a layer with a permutation slot, with one nine-bit sum per lane of the posterior and the deltas of
+both positions, each delta 0 when its position is not a permutation slot, and one saturation.
+
+The code store keeps the enables with the other fields of the bank (``dem_cfg_t``), and the settings and masks
+beside the banks (``bank_perm_t``), where the core and the commit check read them. Both are flop fields of the
+shadow bank at 0x800 to 0xBFF and are copied with the register fields by a good commit. The job time and the OSD
+time of a bank take NB + 1 when its NX is greater than 0. A DEM word write granted by either table port sets a flag
+that only a reset clears. While it is set, the copy engines of both tables copy rows 0 to NB_MAX in place of 0 to
+NB_MAX - 1.
+
+Commit check
+~~~~~~~~~~~~
+
+With NX > 0 the commit check walks the permutation slots beside the block-rows, one slot a cycle in slot order, and
+derives the column view in a pipeline of three cycles. Its walk then takes 2 MB_MAX + 2 steps in place of MB_MAX + 1,
+and the check takes 2 MB_MAX + 4 cycles.
+
+1. The slot's setting is registered with its connected check lanes (enable set, block-row below MB, mask bit set and
+   lane below Z), a flag for a mask bit at or above Z, its block-row and whether that block-row is below C x BPR.
+2. The index and connection of every check lane pass one inverse network, and for each DEM lane j the check lane
+   connected to it and whether it is connected are registered.
+3. The rules are checked on that word. A connection to a lane j >= NX or a mask bit at or above Z fails rule 11. A
+   check reached through both slots of one block-row fails rule 12, found by comparing the second slot's word with
+   the registered word of the first. With the sliding enable set, a connection in a block-row below C x BPR to a
+   lane below NX without its DEM commit mask bit fails rule 13. Each connection is appended to the column view of
+   its DEM column, and an edge counter per column that saturates at 7 fails rule 12 above 6 edges.
+
+NX > Z_MAX fails rule 11 at the verdict. The column view of the shadow bank is cleared when its commit starts and
+written by the check, so it is complete before the bank becomes active. The settings, masks and column views are
+flops, and the DEM words take row NB_MAX of each bank's half of the table RAMs (Memories), so no memory is added.
 
 Memories
 --------
@@ -685,6 +750,14 @@ ingest and their write enables, and the estimate meets the clock with 0.075 ns t
 alone (``make synth SYNTH_TOP=imb_osd``) is 256,453 cells, 26,900 of them registers, below the quarter of the block
 (273,426 cells) that its plan allows. At K_MAX 48 it was 355,643 cells, with the elimination
 at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full size.
+
+The detector-error-model columns were planned at about 60,000 to 80,000 cells, about 5% of the block: the settings,
+masks and column views in flops, two forward and two inverse networks, the DEM word with its three-input write-back,
+the per-lane activity of the check array and the commit check's derivation. Synthesis reports 1,720,859 cells, 116,490
+of them registers, and 22.29 mm2 with them, 305,440 cells more, and the post-processor alone grows to 306,136 cells,
+above its quarter of the block (known issues ``area-dem`` and ``area-osd``). The estimate meets the clock with
+0.459 ns to spare register to register and 0.336 ns from ``paddr_i`` to the APB read data register. The table below
+gives the paths before the DEM columns.
 
 .. list-table:: Worst path of each kind, full size, slow corner, 1.5 ns of setup uncertainty, layout estimate of ``make synth``
    :header-rows: 1

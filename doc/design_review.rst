@@ -494,13 +494,13 @@ testbench (``make test``) unless stated otherwise.
      - high
      - The lane mask is a per-lane activity that gates the check processors, the convergence parity, the check-only
        sweep, its residual and the carry alike.
-     - ``dem_masked_lane`` (window and sliding mode)
+     - ``replay_dem_masked_lane`` (window and sliding mode)
    * - D2
      - Reduced build, Z 3, NX 4, DEM column 3 connected to check (0,2) and in the support of logical 0. A confidence
        pass that treats the DEM word like a block-column drops lane 3 and reports another correction than the model.
      - medium
      - The active DEM lanes are j < NX in every stage, independent of Z.
-     - ``dem_lanes_above_z`` (a DEM column at a lane at or above Z in a support, erased and an OSD candidate)
+     - ``replay_dem_lanes_above_z`` (a DEM column at a lane at or above Z in a support, erased and an OSD candidate)
    * - D3
      - 64 DEM columns of about 4 edges on the 72 checks of bb144 need 3.6 DEM edges a check against the limit of two,
        so the test variants could not be loaded.
@@ -514,7 +514,7 @@ testbench (``make test``) unless stated otherwise.
        model.
      - medium
      - The DEM rules and the column view cover block-rows below MB only.
-     - ``dem_stale_rows`` (that bank committed, then an OSD replay with the DEM column as a dependent candidate)
+     - ``replay_dem_stale_rows`` (that bank committed, then an OSD replay with the DEM column as a dependent candidate)
    * - G1
      - After reset software writes the DEM words of the LLR and support tables with NX 0 and commits, then writes only
        NX 8 into the shadow and commits. A copy that skips the DEM words at NX 0 leaves the new active bank with
@@ -522,14 +522,14 @@ testbench (``make test``) unless stated otherwise.
      - high
      - Once a DEM word has been written over APB since reset, every copy includes the DEM words of both tables. Until
        then the copy keeps its length, so software that never uses the feature sees no timing change.
-     - ``dem_table_copy``
+     - ``replay_dem_table_copy``, ``dem_registers``
    * - G2
      - A bank with CFG_SLOT_0_10 valid (block-column 20) enables permutation slot 0 of row 0 with NB 16 and commits,
        then writes NX 0 and commits. If an enabled position turned back into a circulant slot at NX 0, the commit
        would fail rule 2, or with NB 24 the code would silently gain a stale circulant.
      - medium
      - An enabled position is never a circulant slot. With NX 0 it is empty, and rules 2 to 5 and 8 ignore it.
-     - ``dem_off`` (NX 0 written alone with the enables and a stale circulant left set)
+     - ``replay_dem_off`` (NX 0 written alone with the enables and a stale circulant left set)
    * - G3
      - The first walk of the post-processor's selection runs inside the confidence pass, so only the second walk
        grows with the DEM word. A bound of 18 + NB + K + 2 ceil(K / 8) places a cycle that the schedule does not have,
@@ -544,14 +544,15 @@ testbench (``make test``) unless stated otherwise.
        2 cycles although the table of largest caps allows cap 20.
      - medium
      - The specification gives the largest caps with NX > 0 (3, 11, 19 and 27 for C = 2 to 5).
-     - ``dem_sliding_cap`` (cap 19 without overrun, cap 20 with)
+     - ``dem_sliding_cap`` (cap 19 without overrun at one round every 64 cycles; T(b) is a bound, so cap 20 is not
+       required to overrun and the test accepts either)
    * - G5
      - The table space had no stated extents: the gaps between the tables and the lanes at and above Z_MAX of a table
        word could be unmapped in the block and read 0 in a model.
      - medium
      - The mapped words of both tables, DEM words included, are stated per build, and every other address from 0x1000
        to 0x3FFF is unmapped.
-     - ``dem_registers``
+     - ``dem_registers``, ``replay_dem_registers``, ``replay_dem_registers_small``
    * - G6
      - The memory table of the architecture manual left out the DEM posterior word, the settings and masks and the
        column views.

@@ -841,9 +841,7 @@ column and ignores every DEM field of the bank except the permutation slot enabl
 empty. With every enable clear as well (their reset value) it behaves as described in the rest of this
 specification, cycle for cycle.
 
-The feature is specified here ahead of its RTL. The design of this release does not yet implement it: its registers
-still answer as unmapped addresses, COMMIT_ERROR has no bits 13:11, and ID reads 0x494D4204. A design that
-implements it reads 0x494D4205 in ID (known issue ``dem-rtl``).
+The design of this release implements the feature, and its ID register reads 0x494D4205.
 
 DEM columns and permutation slots
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1007,7 +1005,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - none
    * - LLR and support tables
      - at least one, and more while the decoder uses the table RAM (at most one initialization or confidence pass,
-       30 cycles)
+       30 cycles, or 31 when the pass reads the DEM word)
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1020,9 +1018,10 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
    * - 0x000
      - ID
      - RO
-     - 0x494D4204
+     - 0x494D4205
      - block identifier and version (0x494D4201 in release 1.0, 0x494D4202 with the sliding-window mode, 0x494D4203
-       with the ordered-statistics post-processor and without the erasure-aware priors)
+       with the ordered-statistics post-processor and without the erasure-aware priors, 0x494D4204 with the
+       erasure-aware priors and without the DEM columns)
    * - 0x004
      - CTRL
      - RW
@@ -1052,7 +1051,7 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - COMMIT_ERROR
      - RO
      - 0
-     - bits 13:0 rules failed by the latest commit check, 0 after a good commit (bits 13:11 once the DEM columns are implemented)
+     - bits 13:0 rules failed by the latest commit check, 0 after a good commit
    * - 0x020 to 0x034
      - STAT_*
      - RO

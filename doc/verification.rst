@@ -574,7 +574,8 @@ that stops making progress. In every test a port monitor checks the wait states 
 interface specification, that no output moves between clock edges, and that ``s_axis_tready_o`` agrees with some
 occupancy of the two-entry input slice. The same testbench runs in the event-driven simulator and in Verilator. Two
 unit testbenches (dv/unit) check the circulant shifter and the check-node array against behavioural models of their
-own.
+own, and a third checks the permutation network against cases written from the model (Permutation network
+testbench).
 
 Each group of tests is a class in a package of its own (dv/tb/tb_tests_*.sv), and each test is a static task of that
 class. tb_top selects the test named by the ``+TEST`` plusarg and runs it. The tests reach the bus models only through
@@ -736,6 +737,67 @@ at seed 1).
    * - ``erasure_backpressure``, ``erasure_first_cycle``
      - the decision stream stalled and then at random ready with flagged jobs, nothing lost and no timeout, and an
        access to every new register in the first cycle after reset with their reset values
+   * - ``dem_latency``
+     - full size, cap 32, K 32, L 4, NX 64, BPR 1, FB 3 with the DEM source on flag word 7. The same unconverged job
+       on an idle decoder with NX 64 and NX 0, OSD on and off: J(b) 2 cycles and J(b) + O(b) 3 cycles longer with
+       DEM columns, OSD on against off apart by O(b), and the bounds J(b) = 342, O(b) = 81 and J(b) + O(b) = 423.
+       Then three DEM columns flagged in the DEM source word with the limit at the erased count and one below, a
+       zero-syndrome job kept from iteration zero by erased DEM columns alone, and solved and failed erased jobs
+       every 512 cycles, each decision within 448 cycles and within J(b) + O(b), no aggregator stall, no timeout,
+       and the counters
+   * - ``dem_period``
+     - full size, NX 64, K 32, L 4, eight-round jobs of one beat every 64 cycles, solved and failed in turn: no
+       aggregator stall, last beats accepted exactly 512 cycles apart, every decision within 448 cycles and within
+       J(b) + O(b), and the OSD counters
+   * - ``dem_sliding_latency``
+     - full size, BPR 1, W 8, C 7, cap 32, K 32, L 4, NX 64 with the DEM commit mask that rule 13 asks for, one round
+       every 64 cycles, attempts of one to five windows that OSD fails in every window: every decision within 448
+       cycles and within J(b) + O(b) of the attempt's last beat, STAT_WINDOWS and STAT_OSD_RUNS equal to the number
+       of windows, no overrun
+   * - ``dem_sliding_cap``
+     - full size, BPR 1, W 8, C 4, NX 64, T(b) = 98 + 8 cap: cap 19 at one round every 64 cycles with no overrun and
+       every decision within J(b), cap 20 at the same rate with nothing lost, at most one overrun per window in
+       STAT_OVERRUNS and IRQ_STATUS bit 5 and irq_o set when one is counted, and cap 20 with window-ending beats
+       T(b) apart and no overrun (design review G4)
+   * - ``dem_osd_expiry``
+     - the code of ``osd_expiry`` with block-rows 0 and 1 equal in their permutation slots, NX 0 and
+       NX > 0: every deadline from O(b) + 24 cycles below the latency up to it, a timeout within 8 cycles of the
+       expiry below the first normal deadline and the normal result from it on, the latency and the first normal
+       deadline 3 cycles later with DEM columns, a solved and a failed frame at the first normal deadline and one
+       below, and OSD on against off apart by O(b) = 17 + NB + K + 2 ceil(K / 8) (design review G3)
+   * - ``dem_registers``
+     - ID 0x494D4205 and the reset values, widths, byte strobes and unmapped neighbours of the DEM
+       registers, the permutation slot words and the DEM table words, every DEM word refused while a commit waits
+       for a job of the old bank, and rules 11 to 13 with their COMMIT_ERROR bits and interrupts (NX above Z_MAX, a
+       connected column at NX, a mask bit at Z, one check on one column through both slots, stale slots at and
+       above MB and a stale circulant at an enabled position accepted, the DEM commit mask in sliding mode, NX 0
+       written alone). Then the first TREADY MB_MAX + 1 cycles later with NX > 0, the busy time of a good commit
+       with NX 0 and NX > 0 before and after a DEM word is written (MB_MAX + 2 NB_MAX + 5, 2 MB_MAX + 2 NB_MAX + 6,
+       MB_MAX + 2 NB_MAX + 7 and 2 MB_MAX + 2 NB_MAX + 8 cycles, taken relative to the first), and DEM words
+       written at NX 0 that reach the new active bank when NX alone is committed
+   * - ``dem_reset``
+     - eight resets with a frame in flight that has an error on a DEM column and at random points of
+       traffic, each followed by a read or write of a DEM register in the first cycle after reset, every DEM
+       register at its reset value, no beat taken before the first commit, and the same bank's jobs decided and
+       counted from zero. Then resets after two, five and eight beats of a sliding attempt with DEM columns, whose
+       later beats are dropped before the next attempt is decided
+   * - ``dem_flush``
+     - a flush with no job open (no effect, no frame-error interrupt) and a flush with a job open
+       behind a DEM frame, each 8 cycles before, in and 8 cycles after the middle of that frame's OSD pass: the
+       frame decided as without the flush, the open job closed as a frame error, its last beat dropped and the
+       next job decoded. Then flushes at points through sliding attempts with DEM columns, one frame-error decision
+       each, and the window counters
+   * - ``dem_backpressure``
+     - the decision stream stalled for 2,500 cycles and then at 20% ready with DEM jobs (zero
+       syndrome, an error on a circulant column, an error on a DEM column, never solved) at a deadline 4 cycles
+       above J(b) + O(b), and sliding attempts with DEM columns behind a stalled stream: nothing lost, no timeout,
+       TREADY low at the end of the sliding stall, the counters and STAT_WINDOWS
+   * - ``dem_code_switch``
+     - commits between banks with NX 2, with NX 0 and the enables kept (empty positions) and with
+       NX 0 and the enables clear, while a job of the old bank decodes and while one is open at ingest: the new
+       bank active and the commit busy after the check, every job decided by the bank it is bound to, and the
+       shadow equal to the active bank, DEM word included, after the copy. Then sliding attempts open across
+       commits that switch the DEM columns off and on keep their bank
    * - ``stats_lag``
      - a snapshot and a clear one cycle before, in and one cycle after the cycle in which a decision counts
    * - ``port_reset_one_edge``, ``port_first_cycle_one_edge``
@@ -814,6 +876,10 @@ at seed 1).
        inverse shifts with the wrap amounts (Z minus the stage 4 shift) and the lane mask that the core registers for
        them, random jobs, the reset values (wrap 0, empty mask), and a row kept across a change of Z, whose slots
        with a shift at or above the new Z are not checked because the core writes nothing back from them
+   * - ``unit_benes``
+     - the forward and inverse permutation networks at three lane widths, and the permutation slot positions of
+       the shifter network with their stage-2 register and check lane activity, against cases written from the
+       model (Permutation network testbench)
    * - ``unit_cn_array``
      - ties, equal inputs, zero and saturated Q, normalization for every factor, missing minima, inactive slots and
        lanes, random layers with the stored state
@@ -852,13 +918,62 @@ that build in both simulators), and the sessions of the design review rows: ``re
 (rule a on flag beats). The model does not predict STATUS while a commit waits for a job in the decoder, nor
 overruns, so those sessions do not read them (known issue model-status-decoding).
 
+The DEM columns are replayed bit-exact by sessions of the model: ``replay_dem_registers`` and
+``replay_dem_registers_small`` (reset values, widths, strobes and unmapped neighbours of the DEM registers, slot
+words and table words, writes refused during a commit, commit times with NX > 0 and with NX 0 after a DEM word write,
+and rules 11 to 13 alone and together, at full size and in the reduced build), ``replay_dem_commit_errors`` (every
+way to fail rules 11 to 13 on a bank with a weight-6 column, a weight-0 column and illegal slots at and above MB,
+the rules together with rules 6 and 10, the DEM source in rule 10, and NX 0), ``replay_dem_slots`` (both
+permutation slots of a block-row on one DEM column, weight 6 and weight 0, and a key tie between a DEM column and a
+circulant column in OSD), ``replay_dem_sliding`` (middle windows that commit the DEM columns of their first C
+rounds, a DEM column left out of the commit mask, and erasures with the DEM source on a flag word of its own),
+``replay_dem_erasure`` (the DEM source on lanes below and above Z, counted toward the limit, and disabled),
+``replay_dem_zero`` (iteration zero with negative DEM priors below NX, ignored ones at and above NX, erased DEM
+columns and flags at and above NX), ``replay_dem_code_switch`` (commits between NX 0 and NX 64 with a job of the old
+bank decoding or open), ``replay_dem_codes`` (the DEM variants of bb144 and hgp16 in window mode, with OSD and with
+erasures), ``replay_dem_small`` (random DEM columns in the reduced build, window and sliding mode, OSD and
+erasures), ``replay_dem_full_size`` (64 DEM columns on a full-size code, 48 of them of weight 6, both slots of every
+block-row in use, OSD on), and the sessions of the design review rows: ``replay_dem_masked_lane`` (D1),
+``replay_dem_lanes_above_z`` (D2), ``replay_dem_stale_rows`` (D4), ``replay_dem_table_copy`` (G1) and
+``replay_dem_off`` (G2).
+
 ``make header`` compiles the software register header (sw/imb_regs.h) at -std=c11 -Wall -Wextra -pedantic -Werror,
 with static checks of the OSD and erasure offsets, fields and reset values against the register map. The header needs C99 or
-later for the 64-bit masks of the decision beat.
+later for the 64-bit masks of the decision beat. The target also builds the permutation slot router
+(sw/imb_dem_route.c) with its test program, runs it on route and split cases that the model writes (random rows
+and the slot rows of the DEM variants of the test codes), and checks every setting, mask and split against the
+model's network and router, and that illegal lists are refused.
 
 Every test above runs in the event-driven simulator, and ``make test`` also runs the reduced-build tests in
 Verilator. ``make coverage`` runs them all again in Verilator, the full-size tests and replays on the full build and
 the others on the reduced build, together with the random regression below.
+
+Permutation network testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``unit_benes`` (dv/unit/benes) checks ``imb_benes`` and the permutation slot positions of ``imb_shifter_net``
+against the network of the model (dv/model/benes.py). It instantiates the forward and the inverse network at the
+posterior width, the delta width and one bit, and compares every output with the model's result for each case. It
+then drives the shifter network with the case's setting on slot position SLOTS - 2, and on SLOTS - 1 in every
+other case, and checks the forward word in the stage-2 register and its hold without a valid, the inverse word with
+the case's check lane mask as the activity, and that the other slot positions pass their words unshifted. The
+shifter network's bound checker is bound in. ``make test`` runs the testbench at full size in the event-driven
+simulator and in the reduced build in Verilator.
+
+The case files cases_z64.hex, cases_z16.hex and cases_z4.hex hold the cases for Z_MAX 64, 16 and 4, and the
+testbench reads the file of its build unless ``+CASES`` names another. A file starts with its case count, and a case
+holds, in 32-bit words, a setting, random lane data, the model's forward and inverse outputs, a check lane mask and
+the model's inverse output of the masked data. A missing, empty or short file fails the test.
+dv/unit/benes/benes_cases.py writes the files from the model at seed 1 with these settings:
+
+- all clear and all set,
+- each stage with every switch set, and each stage with one switch alone,
+- every setting of the 6-bit network at Z_MAX 4, 120 random settings at Z_MAX 16 and 60 at Z_MAX 64,
+- the settings that the model's router gives for two whole permutations, a half and a single pair.
+
+The files hold 76, 140 and 88 cases. A quarter of the cases have no lane active in the mask and a quarter every
+lane. With ``--check`` the script compares the files with the model instead and fails on a file that is out of
+date.
 
 Random-geometry regression
 --------------------------

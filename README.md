@@ -14,12 +14,14 @@ frame that reaches the iteration cap unconverged can be solved by an ordered-sta
                               |                 decoder core -------+   statistics
   APB --> register file <--> code store (2 banks)      |
                               geometry, slots,         |
+                              permutation slots,       |
                               LLR and support tables   |
                                                        v
                layer scheduler --> posteriors --> 12 forward shifters --> 64 check processors
-                                      ^                                    + check state
+                                   DEM word       2 forward networks       + check state
+                                      ^                                    |
                                       +---------- 12 inverse shifters <----+
-                                      |
+                                      |           2 inverse networks
                                       +--> convergence, confidence pass
 ```
 
@@ -53,6 +55,13 @@ frame that reaches the iteration cap unconverged can be solved by an ordered-sta
   iteration zero, the erased columns of an attempt are counted, and a programmable limit on that count rejects the
   attempt. The decision beat carries an erased bit, and three counters and a 16-bin histogram of the count make the
   limit tunable. Initialization keeps its length, so every cycle count is the same with the feature on or off.
+- Detector-error-model columns, per configuration bank: up to 64 columns (NX) after the circulant block-columns for
+  error mechanisms that do not follow the quasi-cyclic structure. A DEM column has up to 6 checks, which it reaches
+  through the two permutation slots in the last two slot positions of each block-row. A permutation slot connects a
+  lane mask of checks to DEM columns through the setting of a Benes network, and a C routine (sw/imb_dem_route.h)
+  computes settings and masks from a list of edges. The DEM columns have priors and logical supports of their own,
+  a commit mask and an erasure source, and take part in convergence, the confidence pass, the post-processor, the
+  sliding-window mode and the erasure-aware priors. With NX > 0 every time bound takes NB + 1 in place of NB.
 - Statistics counters, window, overrun, OSD and erasure counters, a 16-bin confidence histogram, two 16-bin OSD
   histograms (confidence and cost) and a 16-bin erased-count histogram with atomic snapshot, interrupts, and a C
   register header (sw/imb_regs.h).
@@ -73,6 +82,15 @@ register-to-register path of the full build that stays 0.04 ns short of the 1.5 
 (layout of the full build, KLayout DRC and LVS, IR drop and SDF-timed gate-level simulation), each with its reason.
 
 ## Since release 1.0
+
+The detector-error-model columns are added as specified in the interface specification (Detector-error-model
+columns), with their model, tests and proofs. With NX = 0 and every permutation enable clear (the reset values) the
+block behaves as before, except that the ID register reads 0x494D4205, COMMIT_ERROR has bits 11 to 13 for rules 11
+to 13 (never set with NX = 0), and the DEM registers (CFG_DEM, CFG_DEM_SOURCE and CFG_DEM_COMMIT_MASK at 0x12C to
+0x138, the permutation slots at 0x800 to 0xBFF) and the DEM words of the LLR and support tables (from 0x1800 and
+0x3000) answer where PSLVERR answered before. Once a DEM word has been written over APB since reset, every later
+commit also copies the DEM words of both tables, whatever NX holds, so the copy takes 2 NB_MAX + 4 cycles on idle
+tables (52 at full size) in place of 2 NB_MAX + 2.
 
 Since the erasure-aware priors landed, the code store is split into modules for its register access, its flop fields,
 its banks and commit sequence, and its tables, and the post-processor's column list from builder to elimination is a
@@ -132,13 +150,17 @@ changes below, which the specification states:
 | Erasure-aware priors: worst decision latency from TLAST (a flag beat) at full size, cap 32, K 32, L 4, every job erased and through OSD, jobs every 512 cycles, at BPR 1 with FB 3 and at BPR 8 with FB 24 | 448 cycles | 399 cycles at both settings (J(b) + O(b) = 420) | `make test` (test `erasure_latency`) |
 | Erasure-aware priors in sliding-window mode: worst latency from TLAST, full size, BPR 1, FB 3, W 8, C 7, cap 32, K 32, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 399 cycles, no overrun | `make test` (test `erasure_sliding_latency`) |
 | Latency of an erased job against the same job without flags (a job that runs to its cap) | equal | equal: 53, 53 and 53 cycles without flags, with clear flags and erased (OSD off), 81, 81 and 81 (OSD on) | `make test` (test `erasure_latency_match`) |
-| Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 256,453 cells, 26,900 registers | `make synth SYNTH_TOP=imb_osd` |
-| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.075 ns to spare (see known issue `timing`) | `make synth` |
-| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.075 ns to spare (ingest, the output descriptor queue's read pointer to a flag word's write enable, `u_ingest.u_desc_fifo.read_ptr_q` to `u_ingest.flags_q`) | `make synth` |
-| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.245 ns (`paddr_i` to the APB read data register) and 3.049 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
-| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 4.41 ns (the selection's threshold search, `u_osd.u_select.threshold_q` to `ties_left_q`; see known issue `timing`) | `make synth` |
+| DEM columns: worst decision latency from TLAST at full size, NX 64, two permutation slots in every block-row, cap 32, every frame through OSD (K 32, L 4), erasures (BPR 1, FB 3), jobs every 512 cycles | 448 cycles | 402 cycles (J(b) = 342 and O(b) = 81, so J(b) + O(b) = 423, as the formulas with NB + 1 give) | `make test` (test `dem_latency`) |
+| DEM columns: job period at that setting | one job every 512 cycles | one job every 512 cycles, no aggregator stall | `make test` (test `dem_period`) |
+| DEM columns in sliding-window mode: worst latency from TLAST, full size, BPR 1, W 8, C 7, cap 32, NX 64, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 402 cycles, no overrun | `make test` (test `dem_sliding_latency`) |
+| Latency with NX = 0 against the design before the DEM columns | equal | equal: 319 cycles (OSD off) and 399 cycles (OSD on) in both | `make test` (tests `latency`, `osd_latency`) |
+| Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 306,136 cells, 27,156 registers with the DEM columns, missed (known issue `area-osd`); 256,453 cells and 26,900 registers before them | `make synth SYNTH_TOP=imb_osd` |
+| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.336 ns to spare with the DEM columns (0.075 ns before them; see known issue `timing`) | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.459 ns to spare with the DEM columns (the post-processor's selection, `u_osd.u_select.select_s2_q` to `late_s3_q`); 0.075 ns before them (`u_ingest.u_desc_fifo.read_ptr_q` to `u_ingest.flags_q`) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.336 ns (`paddr_i` to the APB read data register) and 2.966 ns (output FIFO to `m_axis_tdata_o`) to spare with the DEM columns (0.245 ns and 3.049 ns before them) | `make synth` |
+| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 3.876 ns with the DEM columns (the selection's key store, `u_osd.u_select.record_count_q` to `record_q`), by 4.41 ns before them; see known issue `timing` | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
-| Cells and area at full size | none stated | 1,415,419 cells, 91,490 registers, 18.50 mm2 (1,383,999 cells, 86,445 registers and 18.06 mm2 before the erasure-aware priors) | `make synth` |
+| Cells and area at full size | none stated | 1,720,859 cells, 116,490 registers, 22.29 mm2 with the DEM columns (1,415,419 cells, 91,490 registers and 18.50 mm2 before them, known issue `area-dem`) | `make synth` |
 | Cells of the erasure-aware priors (difference of two full-size runs) | about 20,000 to 25,000 cells, under 2% of the block (plan) | 31,420 cells (2.3%) and 5,045 registers, above the plan's estimate (known issue `area`) | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%); on side seeds, not gated, bb144 at p = 0.04 missed on two of four (known issue `compare-seeds`) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
