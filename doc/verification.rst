@@ -1515,22 +1515,21 @@ bank with a job in flight never changing, and the unit invariants listed in each
 Planted faults
 --------------
 
-``make mutants`` applies each row of dv/mutants/mutants.tsv (96 one-line faults, the first 30 drawn once with shuf,
+``make mutants`` applies each row of dv/mutants/mutants.tsv (116 one-line faults, the first 30 drawn once with shuf,
 15 in control logic and 15 in data paths, at least one of each per unit) to a copy of the tree. These are deliberate
 test bugs and never part of the design. The rows of the units listed in dv/mutants/enabled_units.txt run in CI, and
 every unit is listed. The equivalence proofs of the surviving rows (dv/mutants/equivalence) run first.
 
 Each copy is first elaborated by the event-driven simulator, with the file list and top of every design that the
 row's tests compile. A copy that does not elaborate ends as a build error (``no build``), which is no kill and fails
-the target. A row is then run with its catching test, the first test of its test column, in the event-driven
-simulator. The top-level and the unit testbenches print a start line (``test NAME, seed N``) at time 0, after the
+the target. A row is then run with the tests of its test column in order, in the event-driven simulator, until one kills it. The top-level and the unit testbenches print a start line (``test NAME, seed N``) at time 0, after the
 simulator has built the design. A row is killed only when the log of its failed test holds that start line, naming
 the test, and after it a failure. The failure must be a failed testbench check, the testbench's failed end or its
 cycle watchdog (``TEST FAILED``, or ``FAIL`` from a unit testbench), or an error or failed assertion that the
 simulator reports during the run. That last form is matched by ``IMB_SIM_ERROR_PATTERN``, which is set with the
 simulator command. A failed test without the start line ends as ``no build``, and one that started and ended without
-such a failure ends as ``no failure``. Both fail the target, as does a wall-clock time-out (900 s). The other tests
-of the column are the tests drawn for the row and are not run for a row that is expected to be killed. The rows
+such a failure ends as ``no failure``. Both fail the target, as does a wall-clock time-out (900 s). A row expected
+to be killed runs no test after the one that killed it. The rows
 proved equivalent or waived run every test of their column, and the target fails when one of them is killed or when
 any other row survives.
 
@@ -2003,6 +2002,66 @@ After the sixth draw, ``make mutants`` (``SIM_JOBS=3``) was run on the whole tab
 expected result) and every row, and ended with 85 killed, 9 equivalent and 2 waived rows. No row survived, and none
 ended as ``no build``, ``no failure`` or ``time-out``. The first 88 rows ended exactly as in the run before the draw,
 each with the same catching test. The run took 635 s of wall time and 902 s of CPU time, vectors and proofs included.
+
+With the DEM columns the RTL of every unit but ingest, the register file, the decision unit and statistics changed.
+The rows kept their faults and moved with their lines (``dv/mutants/draw_mutants.py --relocate`` with the last commit
+before the feature, which matches the two versions of each file line by line, so a row never moves to another line
+with the same text). Three rows sit on lines whose text changed and were rewritten with the same operator on the new
+text: M08 on the convergence parity, now one line over the per-lane activity, M54 on the store's field decode, which
+gained the DEM fields, and M72 on the erased-column count, which now counts only lanes that take part. The
+equivalence proof of M78 moved to the reduced build at depth 12, because a commit check with NX > 0 walks 2 MB_MAX + 4
+cycles.
+
+A seventh draw added 20 rows (M97 to M116, 10 in control logic and 10 in data paths) on the lines that the feature
+added or changed (``--append --count 20 --since`` with the same commit, seed ``imb-dem-columns``), with DEM tests as
+the catching tests of each unit and a new unit, ``network``, for imb_benes.sv, whose lines the draw skips (parameter
+arithmetic and multiplexers without an operator of the list). The draw now also skips every line whose names are
+all constants, because such a line is settled at elaboration and no test can reach its fault. A row expected to be
+killed now runs its tests in order until one kills it, as the draw script has always described, instead of its first
+test alone.
+
+.. list-table:: Rows of the seventh draw
+   :header-rows: 1
+
+   * - Rows
+     - Unit and file
+     - Killed by
+   * - M97
+     - shifter, imb_shifter_net.sv (the permutation positions of the generate loop)
+     - ``unit_benes``
+   * - M98, M99, M110, M113, M115
+     - posterior, imb_posterior.sv (DEM word initialization, carry read mask, write-back enable, second delta, flip)
+     - ``replay_dem_codes``
+   * - M100
+     - cn_array, imb_cn_array.sv (per-lane activity)
+     - ``replay_dem_codes``
+   * - M101, M102
+     - core, imb_core_init.sv (DEM erasure) and imb_core.sv (row selection of the permutation slots)
+     - ``replay_dem_codes``
+   * - M103, M104
+     - code_store, imb_store_access.sv and imb_store_fields.sv (table read completion, DEM register read data)
+     - ``replay_dem_registers`` (second test of the row)
+   * - M109, M111, M112, M114
+     - code_store, imb_commit_check.sv (rules 13 and 11), imb_store_banks.sv (J(b) with NB + 1) and
+       imb_store_fields.sv (permutation slot write)
+     - ``replay_dem_commit_errors``
+   * - M116
+     - code_store, imb_store_access.sv (DEM word access grant)
+     - ``replay_dem_table_copy``
+   * - M105, M106
+     - confidence, imb_confidence.sv (DEM word flag of stage 1, reset value of the walk's DEM flag)
+     - M105 ``replay_dem_codes``; M106 proved equivalent
+   * - M107, M108
+     - osd, imb_osd_select.sv (lanes of the tapped DEM word, lane mask of the second walk)
+     - ``replay_dem_lanes_above_z`` (second test of M107), ``replay_dem_stale_rows``
+
+M106 changes the reset value of the walk's DEM flag, which every pass loads at its start. Before the first pass the
+value reaches only the last flags of stages 1 and 2, which copy it in every cycle and are read only with their valid
+flags, so the fault is equivalent. The equivalence configuration holds those two flags back with the mutated register
+(a configuration may now list several), and the proof passes at the reduced build at depth 10. In the first run M97
+ended as ``no build`` because the network's unit testbench printed no start line of the standard form; with the start
+line it is killed by ``unit_benes``. That run of all 116 rows (``SIM_JOBS=3``) ended with 103 killed, 9 equivalent, 2
+waived, M106 survived and M97 as ``no build``, before both were mended as above.
 
 Formal proofs
 -------------

@@ -84,7 +84,7 @@ register-to-register path of the full build that stays 0.04 ns short of the 1.5 
 ## Since release 1.0
 
 The detector-error-model columns are added as specified in the interface specification (Detector-error-model
-columns), with their model, tests and proofs. With NX = 0 and every permutation enable clear (the reset values) the
+columns), with their model, tests, proofs and planted faults (rows M97 to M116). With NX = 0 and every permutation enable clear (the reset values) the
 block behaves as before, except that the ID register reads 0x494D4205, COMMIT_ERROR has bits 11 to 13 for rules 11
 to 13 (never set with NX = 0), and the DEM registers (CFG_DEM, CFG_DEM_SOURCE and CFG_DEM_COMMIT_MASK at 0x12C to
 0x138, the permutation slots at 0x800 to 0xBFF) and the DEM words of the LLR and support tables (from 0x1800 and
@@ -174,13 +174,13 @@ changes below, which the specification states:
 | CPU time of each CI target, 2 cores | none stated | lint 64 s, vectors 147 s, test 338 s, mutants 843 s, formal 3,656 s, coverage 4,526 s | `.ci/run` (build/times.txt) |
 | Longest task of `make formal`, process time | 8 minutes | 526 s (`core_order` task `order`) in the 8-core run, over the limit (known issue `formal-time`); 414 s (the same task) in the 2-core run | `.ci/run` (`make formal`) |
 | Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s before the erasure-aware priors, missed (known issue `verilator-full-size`); not measured apart on the current design | `make coverage` (build step, measured apart) |
-| Cells of the layout build, synthesis | none stated | 405,837 cells, 31,717 registers, 6 SRAM macros (389,873 and 29,021 before the erasure-aware priors) | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 450,238 standard cells and 6 SRAM macros, 5.67 mm2 of cells in a 10.85 mm2 core, 52.3% utilization | `make pnr` |
-| Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.608 ns / 5.167 ns | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.350 ns / 0.187 ns | `make pnr` |
-| Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
-| Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
-| Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset. With the erasure-aware priors these four passed in `make pnr`, and `replay_erasure_codes` (bb144 and bb90_r2 with flag beats) and `replay_erasure_bins` (the erased-count histogram), which `make pnr-gates` now adds, passed on the same two netlists with the same runner command afterwards | `make pnr` (step `make pnr-gates`) |
+| Cells of the layout build, synthesis | none stated | 471,784 cells, 36,497 registers, 6 SRAM macros with the DEM columns (405,837 and 31,717 before them) | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 520,793 standard cells and 6 SRAM macros, 6.50 mm2 of cells in a 12.43 mm2 core, 52.3% utilization, with the DEM columns (450,238 cells in a 10.85 mm2 core before them) | `make pnr` |
+| Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.266 ns / 5.021 ns with the DEM columns (0.608 ns / 5.167 ns before them) | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.445 ns / 0.193 ns with the DEM columns (0.350 ns / 0.187 ns before them) | `make pnr` |
+| Router DRC violations and open nets, layout build | none | 0 and 0, with the DEM columns and before them | `make pnr` |
+| Routed netlist against the RTL, layout build | proved equal | proved equal with the DEM columns and before them, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
+| Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset. With the erasure-aware priors these four passed in `make pnr`, and `replay_erasure_codes` (bb144 and bb90_r2 with flag beats) and `replay_erasure_bins` (the erased-count histogram), which `make pnr-gates` now adds, passed on the same two netlists with the same runner command afterwards  With the DEM columns, `make pnr` ran the same six replays on both netlists of the layout build and all passed; none of them enables DEM columns, and no DEM replay was run at gate level (known issue `pnr-gate-tests`) | `make pnr` (step `make pnr-gates`) |
 
 The comparison figures are given in the verification plan (Number-format comparison). The `make synth` timing figures
 are the synthesis estimate of the layout, taken from the timing report that `make synth` writes into its build
