@@ -1504,6 +1504,70 @@ table above, with more tests in the test program than when these figures were me
 2,934 s and the eight seeds 892 to 1,350 s of wall time each, beside the proofs, and in the final run 1,948 s and
 907 to 1,385 s.
 
+With the DEM columns the script was run on clean clones with an empty home folder, bound to cores 0 and 1 (``taskset
+-c 0,1``) and, started 40 minutes later, to the other six cores (``taskset -c 2-7``), side by side on the 8-core
+machine. The 6-core run passed every target: 161 of 161 test runs, 104 planted faults killed, 10 equivalent and 2
+waived, all 67 proof tasks, and 169 of 169 coverage runs with 100% of lines (2,029) and branches (1,203) merged and
+all 112 cover properties hit. It took 2,110 s (35 minutes). The 2-core run was made on the commit before the coverage
+exclusions were moved with their lines. Every target but coverage passed there, and its 169 coverage runs passed too,
+but the report stopped on an exclusion whose line had moved. It took 5,576 s (93 minutes), within the 100 minutes set
+for 2 cores. The DEM tests and proofs add about 25% of CPU time: 3,730 s for the proofs, 5,301 s for coverage, 1,597 s
+for the planted faults and 1,628 s for the tests in the 6-core run. No run was made on all 8 cores.
+
+.. list-table:: Wall and CPU time of the CI targets with the DEM columns (``.ci/run``, build/times.txt)
+   :header-rows: 1
+
+   * - Target
+     - 6 cores, wall
+     - 6 cores, CPU
+     - 2 cores, wall
+     - 2 cores, CPU
+   * - ``make header``
+     - 6 s
+     - 4 s
+     - 9 s
+     - 4 s
+   * - ``make lint``
+     - 68 s
+     - 46 s
+     - 135 s
+     - 51 s
+   * - ``make elab``
+     - 3 s
+     - 1 s
+     - 6 s
+     - 1 s
+   * - vectors and random vectors
+     - 124 s
+     - 136 s
+     - 191 s
+     - 147 s
+   * - ``make test TEST_SIM=sim``
+     - 760 s
+     - 1,628 s
+     - 1,417 s
+     - 566 s
+   * - ``make mutants``
+     - 975 s
+     - 1,597 s
+     - 2,813 s
+     - 1,484 s
+   * - ``make formal``
+     - 1,457 s
+     - 3,730 s
+     - 4,455 s
+     - 3,452 s
+   * - ``make coverage``
+     - 1,986 s
+     - 5,301 s
+     - 5,385 s
+     - 5,417 s
+   * - total
+     - 2,110 s
+     -
+     - 5,576 s
+     -
+
 Assertions
 ----------
 

@@ -167,12 +167,12 @@ changes below, which the specification states:
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
 | Erasure-aware priors (every column erased with probability p, an erased column in error with probability one half, exact flags, erasure prior 0, limit off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | bb144 within 10% at every rate (worst -7.6%), at p = 0.04 missed on two of four side seeds, not gated; hgp16 failure rate within 10%, acceptance missed at p = 0.015 (-12.1%) and p = 0.02 (-17.8%), traced to an exact tie of the fixed-point format and left as is (known issue `compare-erasure`) | `make compare` |
 | Erasure-aware priors against flags ignored, same patterns, fixed point | none stated | acceptance up and accepted-frame failure rate down at every point, for example bb144 at p = 0.05: 2,008 to 6,226 accepted, failure rate 0.159 to 0.069 | `make compare` |
-| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (1,811 and 1,049), 99.8% and 99.6% on the full-size build alone, 106 of 106 cover properties hit | `make coverage` (in the 8-core CI script run) |
-| CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | 1,406 s (23 minutes), every target passed: 134 tests, 85 killed, 9 equivalent and 2 waived planted faults, 54 proof tasks, 142 coverage runs; one proof of `make formal-extra` ran bound to one of the eight cores | `.ci/run` (build/times.txt) |
-| CPU time of each CI target, 8 cores | none stated | lint 61 s, vectors 148 s, test 812 s, mutants 987 s, formal 3,720 s, coverage 4,541 s | `.ci/run` (build/times.txt) |
-| CI run, 2 cores (`taskset -c 0,1`) | 100 minutes | 4,797 s (80 minutes), every target passed | `.ci/run` (build/times.txt) |
-| CPU time of each CI target, 2 cores | none stated | lint 64 s, vectors 147 s, test 338 s, mutants 843 s, formal 3,656 s, coverage 4,526 s | `.ci/run` (build/times.txt) |
-| Longest task of `make formal`, process time | 8 minutes | 526 s (`core_order` task `order`) in the 8-core run, over the limit (known issue `formal-time`); 414 s (the same task) in the 2-core run | `.ci/run` (`make formal`) |
+| RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (2,029 and 1,203) with the DEM columns, 99.8% and 99.5% on the full-size build alone, 112 of 112 cover properties hit | `make coverage` (in the 6-core CI script run) |
+| CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | not measured with the DEM columns (the machine was shared with the 2-core run); bound to 6 of the 8 cores (`taskset -c 2-7`) beside the 2-core run: 2,110 s (35 minutes), every target passed: 161 tests, 104 killed, 10 equivalent and 2 waived planted faults, 67 proof tasks, 169 coverage runs. Before the DEM columns, on 8 cores: 1,406 s | `.ci/run` (build/times.txt) |
+| CPU time of each CI target, 6 cores | none stated | lint 46 s, vectors 136 s, test 1,628 s, mutants 1,597 s, formal 3,730 s, coverage 5,301 s | `.ci/run` (build/times.txt) |
+| CI run, 2 cores (`taskset -c 0,1`) | 100 minutes | 5,576 s (93 minutes) with the DEM columns, on the commit before the coverage exclusions were moved with their lines: every target passed but `make coverage`, whose 169 runs all passed and whose report stopped on a stale exclusion line; the same report with the moved exclusions passes (6-core run). 4,797 s (80 minutes) before the DEM columns | `.ci/run` (build/times.txt) |
+| CPU time of each CI target, 2 cores | none stated | lint 51 s, vectors 147 s, test 566 s, mutants 1,484 s, formal 3,452 s, coverage 5,417 s | `.ci/run` (build/times.txt) |
+| Longest task of `make formal`, process time | 8 minutes | 398 s (`latency` task `prove_dem_z3`) in the 6-core run; 296 s for `core_order` task `order` | `.ci/run` (`make formal`) |
 | Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s before the erasure-aware priors, missed (known issue `verilator-full-size`); not measured apart on the current design | `make coverage` (build step, measured apart) |
 | Cells of the layout build, synthesis | none stated | 471,784 cells, 36,497 registers, 6 SRAM macros with the DEM columns (405,837 and 31,717 before them) | `make pnr` |
 | Cells, area and utilization of the layout build after routing | none stated | 520,793 standard cells and 6 SRAM macros, 6.50 mm2 of cells in a 12.43 mm2 core, 52.3% utilization, with the DEM columns (450,238 cells in a 10.85 mm2 core before them) | `make pnr` |
