@@ -166,6 +166,7 @@ changes below, which the specification states:
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
 | Post-processor enabled (K 32, L 4, OSD threshold equal to the threshold, cost limit 8191), fixed point against floating point, 20,000 patterns at three error rates | within 10% | missed on bb144: failure rate -16.3% at p = 0.04 and -10.7% at p = 0.05 (known issue `compare-osd`); hgp16 within 10% | `make compare` |
 | Erasure-aware priors (every column erased with probability p, an erased column in error with probability one half, exact flags, erasure prior 0, limit off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | bb144 within 10% at every rate (worst -7.6%), at p = 0.04 missed on two of four side seeds, not gated; hgp16 failure rate within 10%, acceptance missed at p = 0.015 (-12.1%) and p = 0.02 (-17.8%), traced to an exact tie of the fixed-point format and left as is (known issue `compare-erasure`) | `make compare` |
+| DEM columns (bb144 with 34 and hgp16 with 64 DEM columns, each the sum of two data columns at its own rate, OSD off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | within 10% at every point: acceptance -2.3% to +0.3%, failure rate -6.9% to +5.0%; decoding with the DEM columns against ignoring them on the same patterns halves the failure rate of bb144 at p = 0.05 (5.24e-02 to 2.67e-02 in fixed point) | `make compare` (mode `dem`) |
 | Erasure-aware priors against flags ignored, same patterns, fixed point | none stated | acceptance up and accepted-frame failure rate down at every point, for example bb144 at p = 0.05: 2,008 to 6,226 accepted, failure rate 0.159 to 0.069 | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (2,029 and 1,203) with the DEM columns, 99.8% and 99.5% on the full-size build alone, 112 of 112 cover properties hit | `make coverage` (in the 6-core CI script run) |
 | CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | not measured with the DEM columns (the machine was shared with the 2-core run); bound to 6 of the 8 cores (`taskset -c 2-7`) beside the 2-core run: 2,110 s (35 minutes), every target passed: 161 tests, 104 killed, 10 equivalent and 2 waived planted faults, 67 proof tasks, 169 coverage runs. Before the DEM columns, on 8 cores: 1,406 s | `.ci/run` (build/times.txt) |
