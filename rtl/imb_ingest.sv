@@ -350,7 +350,7 @@ module imb_ingest
         rule_b = !rule_a && ((beat_user.round != count_q.round) || (beat_user.tag != job_tag_q));
       end
       FRAME_DISCARD: begin
-        start_candidate = (beat_user.round == '0) && (beat_user.tag != job_tag_q);
+        start_candidate = (beat_user.round == '0) && (!tag_seen_q || (beat_user.tag != job_tag_q));
       end
       default: begin
         start_candidate = (beat_user.round == '0);
