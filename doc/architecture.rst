@@ -295,9 +295,9 @@ satisfied the job is converged with the cap as its iteration count, otherwise it
 the sweep, a job whose last wrong column flips in the last iteration would be reported unconverged, and with a cap
 of 1 no job with a nonzero syndrome could ever converge.
 
-At the end of initialization, a job whose zero-syndrome flag is set and whose priors in use are all non-negative is
-converged with zero iterations. It is decided with no correction and confidence 127 and skips the iterations and the
-confidence pass. Reporting the prior magnitudes instead would rank these, the cleanest jobs, below jobs whose
+At the end of initialization, a job whose zero-syndrome flag is set and whose priors in use (interface specification,
+Decision stream) are all non-negative is converged with zero iterations. It is decided with no correction and
+confidence 127 and skips the iterations and the confidence pass. Reporting the prior magnitudes instead would rank these, the cleanest jobs, below jobs whose
 posteriors grew over a few iterations.
 
 Confidence pass

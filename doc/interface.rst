@@ -13,12 +13,16 @@ Parameters
 
 The full build, the layout build and the reduced build used for proofs differ only in the package limits below. The
 register map and the stream layouts are the same in all three. In the layout and reduced builds the geometry fields,
-the commit rounds, the commit mask, the flag beats per round and the flag word indices are held at the widths their
-limits need, so a larger value written there is truncated. The flag beats per round and the flag word index are 5 bits
-wide in the full and layout builds and 3 bits wide in the reduced build, where FB = 8 therefore reads back as 0 and
-turns the feature off. NX is 7, 5 and 3 bits wide in the full, layout and reduced builds, so NX values up to 127, 31 and 7 can be
-written and are refused by commit rule 11 above Z_MAX. The flag word index of ``CFG_DEM_SOURCE`` has the width of the
-other flag word indices.
+the commit rounds, the commit mask, a slot's shift and block-column, the flag beats per round and the flag word
+indices are held at the widths their limits need, so a larger value written there is truncated. MB, ROUNDS, BPR and C
+are held in ceil(log2(MB_MAX + 1)) bits, NB in ceil(log2(NB_MAX + 1)), Z in ceil(log2(Z_MAX + 1)), a slot's shift in
+log2 Z_MAX and its block-column in ceil(log2 NB_MAX) bits, so the reduced build holds MB in 2, NB in 3, Z in 3, the
+shift in 2 and the block-column in 3 bits, and the layout build Z in 5 and the shift in 4 bits. A commit checks the
+truncated values. In the reduced build a slot that names block-column 9 therefore reads back 1 and is checked as
+block-column 1. The flag beats per round and the flag word index are 5 bits wide in the full and layout builds and 3
+bits wide in the reduced build, where FB = 8 therefore reads back as 0 and turns the feature off. NX is 7, 5 and 3
+bits wide in the full, layout and reduced builds, so NX values up to 127, 31 and 7 can be written and are refused by
+commit rule 11 above Z_MAX. The flag word index of ``CFG_DEM_SOURCE`` has the width of the other flag word indices.
 
 .. list-table::
    :header-rows: 1
@@ -339,16 +343,18 @@ Decision stream
      - reserved
      - zero
 
-Decisions leave in the order in which ingest closed the jobs, one per job. For a decoded job the corrected outcome
-bit i is the raw bit i XOR the parity of (outcome map row i AND correction). The job is accepted when its status is
+Decisions leave in the order in which ingest closed the jobs, one per job. For a decoded job the corrected outcome bit
+i is the raw bit i XOR the parity of (outcome map row i AND correction). The job is accepted when its status is
 decoded, it converged, every corrected outcome bit selected by the check mask is zero, and its confidence is greater
 than or equal to the threshold. Equality accepts. A job solved by the ordered-statistics post-processor is accepted by
-the rule of that section. A job whose erased-column count is greater than the erasure limit is rejected. A frame-error or timeout decision has accept, converged, osd, iterations, confidence and
-correction zero, and carries the raw outcome word as its corrected outcome.
+the rule of that section. A job whose erased-column count is greater than the erasure limit is rejected. A frame-error
+or timeout decision has accept, converged, osd, iterations, confidence and correction zero, and carries the raw
+outcome word as its corrected outcome.
 
-A job that is decided from its priors at iteration zero (zero syndrome and every prior in use non-negative) reports
-converged 1, iterations 0, correction 0 and confidence 127. A job that does not converge within its iteration cap
-reports converged 0 and the cap as its iteration count.
+The priors in use of a job are the priors of the block-columns below NB at lanes below Z and of the DEM columns below
+NX. A job that is decided from its priors at iteration zero (zero syndrome and every prior in use non-negative)
+reports converged 1, iterations 0, correction 0 and confidence 127. A job that does not converge within its iteration
+cap reports converged 0 and the cap as its iteration count.
 
 Latency and deadline
 --------------------
@@ -569,10 +575,11 @@ Errors and commands during an attempt
 Statistics of sliding mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window counter counts every window that the decoder finishes decoding: every middle window (also when its
-attempt is later closed as a frame error), and the final window of every attempt, and every job, whose decision has
-status decoded. It counts when the decoder finishes the window, so
-a snapshot taken with an attempt in flight can include its middle windows. The overrun counter counts overruns.
+The window counter counts every window that the decoder finishes decoding: every middle window (also when its attempt
+is later closed as a frame error), and the final window of every attempt, and every job, whose decision has status
+decoded. It counts when the decoder finishes the window, so a snapshot taken with an attempt in flight can include its
+middle windows. A middle window handed to the decoder is always decoded to its end and counted, with its OSD pass,
+also when its attempt is closed as a frame error before it finishes. The overrun counter counts overruns.
 
 Ordered-statistics post-processor
 ---------------------------------
@@ -907,8 +914,8 @@ can observe are these.
 
 - Priors. DEM column j takes its prior from the DEM word of the LLR table (``0x1800 + lane``), or the erasure prior
   when it is erased.
-- Iteration zero. A window is decided at iteration zero only when its zero-syndrome flag is set, every prior in use is
-  non-negative, the priors of the active DEM columns included, and it has no erased column, DEM columns included.
+- Iteration zero. A window is decided at iteration zero only when its zero-syndrome flag is set, every prior in use
+  (Decision stream) is non-negative and it has no erased column, DEM columns included.
 - Convergence. A converged window's hard decision, DEM columns included, reproduces its syndrome over every edge of
   the code, DEM edges included.
 - Confidence pass. The pass takes the DEM block-column after the NB circulant block-columns, with the DEM word of the
@@ -970,7 +977,7 @@ of the LLR or support table has been written over APB since reset, every later c
 both tables, whatever NX holds, and needs 2 NB_MAX + 4 cycles (52 at full size) on idle tables. A good commit with
 NX > 0, no job in flight and idle tables is then busy for 2 MB_MAX + 2 NB_MAX + 8 cycles (72 at full size). Until
 such a write, the copy leaves the DEM words out and keeps its length, so the timing of software that never uses the
-feature is unchanged. DEM words that were never written hold unknown content, as every table word does after reset,
+feature is unchanged. DEM words that were never written hold unknown content, as every table word does at power-up,
 and a bank with NX > 0 must have its DEM words written before it is committed.
 
 Events
@@ -1209,21 +1216,23 @@ honoured. ``prdata_o``, ``pready_o`` and ``pslverr_o`` are flops.
      - none
      - logical l over the DEM block-column, bit b of the word is DEM column 32 h + b
 
-Addresses 0x100 to 0x3FF, 0x800 to 0xBFF and from 0x1000 up address the shadow configuration bank. The OSD histograms at 0x400 to
-0x47C are unbanked statistics registers. Every access from 0x400 to 0x47F, misaligned ones included, behaves for
-wait states and error responses exactly as an access below 0x100. Addresses 0x480 to 0x7FF and 0xC00 to 0xFFF are unmapped. The permutation slot registers of
-block-rows at and above MB_MAX (rows 3 to 7 in the reduced build) are unmapped, like their slot registers. Words 14
-and 15 of a permutation slot's 64 bytes, setting words past the last setting bit of the build, and the bits of a
-setting word past that bit read 0 and ignore writes, as do mask and DEM commit mask bits at and above Z_MAX. In
-the table space from 0x1000 to 0x3FFF, the LLR words of block-columns c < NB_MAX and of the DEM word (0x1800) are
-mapped at word offsets below Z_MAX / 4, and the support words of block-columns c < NB_MAX and of the DEM word
-(0x3000) at halves h below Z_MAX / 32, both rounded up. Every other address from 0x1000 to 0x3FFF is unmapped. Slots 12 to 15 of a block-row read 0 and ignore
-writes. Erasure sources of block-columns at or above NB_MAX (c of 6 and up in the reduced build) read 0 and ignore
-writes. Addresses 0x0A4 to 0x0BC and 0x1E0 to 0x1FC are unmapped. The table contents are not reset. A C header for software (sw/imb_regs.h) carries the same map.
+Addresses 0x100 to 0x3FF, 0x800 to 0xBFF and from 0x1000 up address the shadow configuration bank. The OSD histograms
+at 0x400 to 0x47C are unbanked statistics registers. Every access from 0x400 to 0x47F, misaligned ones included,
+behaves for wait states and error responses exactly as an access below 0x100. Addresses 0x480 to 0x7FF and 0xC00 to
+0xFFF are unmapped. The permutation slot registers of block-rows at and above MB_MAX (rows 3 to 7 in the reduced
+build) are unmapped, like their slot registers. Words 14 and 15 of a permutation slot's 64 bytes, setting words past
+the last setting bit of the build, and the bits of a setting word past that bit read 0 and ignore writes, as do mask
+and DEM commit mask bits at and above Z_MAX. In the table space from 0x1000 to 0x3FFF, the LLR words of block-columns
+c < NB_MAX and of the DEM word (0x1800) are mapped at word offsets below Z_MAX / 4, and the support words of
+block-columns c < NB_MAX and of the DEM word (0x3000) at halves h below Z_MAX / 32, both rounded up. Every other
+address from 0x1000 to 0x3FFF is unmapped. Slots SLOTS to 15 of a block-row read 0 and ignore writes. Erasure sources
+of block-columns at or above NB_MAX (c of 6 and up in the reduced build) read 0 and ignore writes. Addresses 0x0A4 to
+0x0BC and 0x1E0 to 0x1FC are unmapped. A C header for software (sw/imb_regs.h) carries the same map.
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered. IRQ_STATUS bits are set by their events and cleared by
-writing 1. Frame error and tag gap are set when ingest detects them, timeout when a timeout decision leaves on
-``m_axis``, commit done and commit error when a commit ends, and overrun as the sliding-window mode describes.
+writing 1. Frame error is set when ingest closes a job as a frame error, by a framing rule or by ``CMD.flush``, tag
+gap when ingest detects it, timeout when a timeout decision leaves on ``m_axis``, commit done when a good commit ends,
+commit error when a commit check fails, and overrun as the sliding-window mode describes.
 
 Commands written to CMD act in the cycle after the APB access completes, which is the setup phase of a back-to-back
 access, and that access already sees them: a configuration write or a second commit right behind a commit is refused.
@@ -1262,13 +1271,17 @@ which software edits through the configuration addresses. After reset bank 0 is 
 5. ``STATUS.commit_busy`` clears and ``IRQ_STATUS.commit_done`` is set.
 
 The commit check takes MB_MAX + 3 cycles, so a good commit makes the new bank active MB_MAX + 4 cycles (12 at full
-size) after the CMD write completes. These are the times with NX = 0, and Detector-error-model columns (Timing)
-gives those with NX > 0. The copy needs 2 NB_MAX + 2 cycles (50 at full size) when the table RAMs are
-otherwise idle. Every cycle in which the decoder reads a table, and every APB table read served during the copy,
-delays it by one. A good commit with no job in flight and idle tables is busy for MB_MAX + 2 NB_MAX + 5 cycles (61 at
-full size). While a commit is busy, configuration writes and a second commit are refused with
-``pslverr_o``. Configuration reads are served and return the shadow bank, which during the copy may be partly
-updated. Control, status, interrupt and statistics registers are never locked.
+size) after the CMD write completes. These are the times with NX = 0, and Detector-error-model columns (Timing) gives
+those with NX > 0. The copy needs 2 NB_MAX + 2 cycles (50 at full size) when the table RAMs are otherwise idle. Every
+cycle in which the decoder reads a table, and every APB table read served during the copy, delays it by one. A good
+commit with no job in flight and idle tables is busy for MB_MAX + 2 NB_MAX + 5 cycles (61 at full size). Counted from
+the cycle w in which the CMD write completes, a change made n cycles after it (the new bank, or COMMIT_ERROR of a
+failed check, with n = MB_MAX + 4) is seen by a read whose access phase starts in cycle w + n + 1, and a commit busy
+for m cycles refuses a configuration write whose setup phase is in cycle w + m + 1 or earlier. The counts with NX > 0
+and with the DEM words written (Detector-error-model columns, Timing) are counted the same way. While a commit is
+busy, configuration writes and a second commit are refused with ``pslverr_o``. Configuration reads are served and
+return the shadow bank, which during the copy may be partly updated. Control, status, interrupt and statistics
+registers are never locked.
 
 .. list-table:: Commit rules
    :header-rows: 1
@@ -1389,7 +1402,14 @@ Reset
 
 ``rst_ni`` resets the whole block, which has one clock domain. Reset empties the input slice, the window buffers, the
 decoder and the output FIFO, discards any job in flight and any beat held in the slice without a decision, clears all
-control state, statistics and interrupts, and returns every register to its reset value with both banks invalid. The
-table RAM contents are not reset. While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o``
-are low, so no port accepts a transfer. The first cycle after reset accepts an APB access normally. The syndrome
-stream is accepted from the cycle after the one in which ``STATUS.configured`` first reads 1.
+control state, statistics and interrupts, and returns every register to its reset value with both banks invalid.
+While ``rst_ni`` is low, ``s_axis_tready_o``, ``m_axis_tvalid_o`` and ``pready_o`` are low, so no port accepts a
+transfer. The first cycle after reset accepts an APB access normally. The syndrome stream is accepted from the cycle
+after the one in which ``STATUS.configured`` first reads 1.
+
+The table RAM contents are not reset and are kept across a reset, except that a reset asserted during a table write
+or a commit's copy can leave any table word of either bank unknown, so software then writes the tables again.
+
+The stream and APB peers are reset with the block. Where a peer keeps running through a reset of the block alone,
+``rst_ni`` must be asserted from a flop on ``clk_i``, because an assertion between clock edges changes the outputs in
+mid-cycle.

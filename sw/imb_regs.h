@@ -278,7 +278,7 @@
 #define IMB_OUTCOME_MAP_MASK        0x0000FFFFu
 #define IMB_OUTCOME_MAP_RESET(row)  (1u << (unsigned)(row))
 
-/* CFG_SLOT, slots 12 to 15 of a row read 0 and ignore writes */
+/* CFG_SLOT, slots SLOTS to 15 of a row (12 up, 4 up in the reduced build) read 0 and ignore writes */
 #define IMB_SLOT_SHIFT_SHIFT        0u
 #define IMB_SLOT_SHIFT_MASK         0x0000003Fu
 #define IMB_SLOT_COL_SHIFT          8u
