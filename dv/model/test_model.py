@@ -397,6 +397,35 @@ def test_rule_e_missing_tlast():
     assert beat(block, 1, last=True) == []
 
 
+def one_row_block():
+    block = m.Block(m.SMALL)
+    write = block.apb_write
+    write(m.REG_GEOMETRY, 1 | 4 << 4 | 4 << 9 | 1 << 16 | 1 << 20)
+    write(m.REG_DECODE, 12 | 8 << 8)
+    write(m.REG_THRESHOLD, 0x00F0 << 16)
+    for slot in range(4):
+        write(m.REG_SLOT_BASE + slot * 4, (slot * 3 + 1) % 4 | slot << 8 | 1 << 16)
+    for col in range(4):
+        write(m.REG_LLR_BASE + col * 64, 0x0A0A0A0A)
+    assert write(m.REG_CMD, m.CMD_COMMIT) == 0 and block.configured and not block.commit_error
+    write(m.REG_CTRL, 1)
+    return block
+
+
+@pytest.mark.parametrize("tag", [0, 5])
+def test_discard_starts_any_tag_before_the_first_job(tag):
+    block = one_row_block()
+    assert beat(block, tag, 1, data=0xBEEF) == [] and block.state == m.DISCARD
+    (word,) = beat(block, tag, 0, last=True, outcome=0xA50F, data=0xF0)
+    assert word == m.decision_word(tag, 1, 1, m.STATUS_DECODED, 0, 127, 0, 0xA50F)
+    assert block.state == m.IDLE and block.live["tag_gaps"] == 0 and block.live["frame_errors"] == 0
+
+    # once a job has started, a round-0 beat of its tag ends no discard
+    assert beat(block, tag, 1) == [] and block.state == m.DISCARD
+    assert beat(block, tag, 0, last=True) == [] and block.state == m.IDLE
+    assert len(block.decisions) == 1
+
+
 def test_flush_and_tag_gap():
     block = small_block()
     beat(block, 1)

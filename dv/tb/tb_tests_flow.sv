@@ -456,6 +456,70 @@ package tb_tests_flow_pkg;
       tb_lib::check_reg(REG_STATUS, 32'h0, 32'h8);
     endtask
 
+    // With no job started since reset, a round-0 beat in discard starts a job whatever its tag. Tag 0 is
+    // tried because it equals the reset value that a last-tag register would hold.
+    static task automatic test_discard_first_tag();
+      tb_code code;
+      tb_job job;
+      int unsigned tags[2] = '{0, 5};
+      int unsigned dropped;
+      int unsigned taken;
+      int unsigned bound;
+      longint unsigned dropped_cycle;
+      bit ok;
+      decision_beat_t beat;
+      string label;
+
+      code = small_code(1);
+      code.mb = 1;
+      code.beats_per_round = 1;
+      code.iter_cap = 1;
+      code.check_mask = 16'h00F0;
+      bound = code.job_cycles();
+      foreach (tags[index]) begin
+        label = $sformatf("discard first tag %0d", tags[index]);
+        tb_reset::apply(rand_range(2, 5), rand_range(1, 8));
+        tb_sequencer_state::mode = READY_ALWAYS;
+        tb_stream::gap_max = 0;
+        tb_scoreboard_state::clear_received();
+        tb_latency_state::clear();
+        tb_lib::configure(code);
+
+        // round-1 beat in cycle n moves ingest to discard, the whole job follows in cycle n + 1
+        job = tb_lib::new_job(code, tags[index], JOB_ZERO, 16'(rand32()));
+        tb_lib::expect_job(job);
+        dropped = tb_stream::push(rand64(), user_word(tags[index], 1, 16'(rand32())), 1'b0, 0);
+        taken = tb_stream::push(job.data[0], job.user[0], job.last[0], 0);
+        tb_stream::wait_done(dropped, 100, ok);
+        if (!ok) tb_error({label, ": round-1 beat not accepted"});
+        dropped_cycle = tb_clock::cycle;
+        tb_stream::wait_done(taken, 2, ok);
+        if (!ok || tb_clock::cycle != dropped_cycle + 1)
+          tb_error($sformatf("%s: job beat accepted %0d cycles after the round-1 beat, expected 1", label,
+                             tb_clock::cycle - dropped_cycle));
+
+        tb_lib::cycles(2 * bound);
+        if (tb_expect::pending() != 0) begin
+          tb_error($sformatf("%s: no decision %0d cycles after the job's beat (J(b) %0d)", label, 2 * bound, bound));
+          tb_expect::clear();
+        end
+        if (tb_scoreboard_state::received.size() != 1)
+          tb_error($sformatf("%s: %0d decision beats, expected 1", label, tb_scoreboard_state::received.size()));
+        if (tb_scoreboard_state::received.size() != 0) begin
+          beat = tb_scoreboard_state::received[0];
+          if (beat.tag != TAG_W'(tags[index])) tb_error($sformatf("%s: decision of tag %0d", label, beat.tag));
+          if (tb_latency_state::measured != 0 && tb_latency_state::latency[0] > bound)
+            tb_error($sformatf("%s: decided %0d cycles after the job's beat, J(b) %0d", label,
+                               tb_latency_state::latency[0], bound));
+        end
+
+        // no frame error, no timeout and, as the first job after reset, no tag gap
+        tb_lib::check_reg(REG_IRQ_STATUS, 32'h1, 32'h3F);
+        tb_lib::check_reg(REG_STATUS, 32'h0, 32'h18);
+        tb_info($sformatf("%s: %0d decision beats", label, tb_scoreboard_state::received.size()));
+      end
+    endtask
+
     static task automatic run(input string name, output bit found);
       found = 1'b1;
       case (name)
@@ -467,6 +531,7 @@ package tb_tests_flow_pkg;
         "deadline": test_deadline();
         "late_arrival": test_late_arrival();
         "framing": test_framing();
+        "discard_first_tag", "discard_first_tag_full": test_discard_first_tag();
         default: found = 1'b0;
       endcase
     endtask
