@@ -753,11 +753,11 @@ at about 39% and the pairwise list positions at about 8%, so K_MAX is 32 at full
 
 The detector-error-model columns were planned at about 60,000 to 80,000 cells, about 5% of the block: the settings,
 masks and column views in flops, two forward and two inverse networks, the DEM word with its three-input write-back,
-the per-lane activity of the check array and the commit check's derivation. Synthesis reports 1,720,859 cells, 116,490
-of them registers, and 22.29 mm2 with them, 305,440 cells more, and the post-processor alone grows to 306,136 cells,
-above its quarter of the block (known issues ``area-dem`` and ``area-osd``). The estimate meets the clock with
-0.459 ns to spare register to register and 0.336 ns from ``paddr_i`` to the APB read data register. The table below
-gives the paths before the DEM columns.
+the per-lane activity of the check array and the commit check's derivation. They came to 305,440 cells by the
+difference of two runs of synthesis, and the post-processor alone grows to 306,136 cells, above its quarter of the
+block (known issues ``area-dem`` and ``area-osd``). Synthesis of the current design reports 1,723,383 cells, 116,490
+of them registers, and 22.30 mm2. The estimate meets the clock with 0.458 ns to spare register to register and
+0.143 ns from ``paddr_i`` to the APB read data register. The table below gives the paths before the DEM columns.
 
 .. list-table:: Worst path of each kind, full size, slow corner, 1.5 ns of setup uncertainty, layout estimate of ``make synth``
    :header-rows: 1

@@ -876,6 +876,9 @@ at seed 1).
      - a round-0 beat with a new tag while both windows are taken is held, not lost
    * - ``framing``
      - framing rules a to e, discard, a lost last beat
+   * - ``discard_first_tag``, ``discard_first_tag_full``
+     - after each of two resets, a round-1 beat that moves ingest to discard, then in the next cycle a one-beat job
+       of tag 0 and of tag 5, each decided once with no tag gap, on the reduced and on the full build
    * - ``reset``
      - five resets at random points in traffic, an APB access and a beat in the first cycle after reset
    * - ``flush``, ``disable_commit``, ``commit_stall``
@@ -2511,7 +2514,7 @@ Sign-off
 
 ``make pnr`` (outside CI) takes the layout build (``rtl/imb_layout.f``, Z_MAX = 16 and K_MAX = 16 with every unit and
 the full datapath structure) from synthesis to a routed layout on IHP SG13G2 at 64 MHz. The full build, at about
-1.38 million cells, is synthesized and timed by ``make synth`` only. In the layout build the LLR table (64 x 128 bits)
+1.72 million cells, is synthesized and timed by ``make synth`` only. In the layout build the LLR table (64 x 128 bits)
 maps to two and the support table (64 x 256 bits) to four single-port 64 x 64 SRAM macros, through the RAM wrapper's
 own mapping of arrays over 4,096 bits. The target runs these steps in order and fails at the first that fails.
 
@@ -2526,24 +2529,24 @@ own mapping of arrays over 4,096 bits. The target runs these steps in order and 
 #. The equivalence checker proves the routed netlist equal to the RTL of the layout build, with the six macros
    compared at their pins. Only a proof passes. An x of the RTL must be matched by the netlist for every value it
    can take, so no unknown value of the RTL counts as a match.
-#. Four top-level replays run in the event-driven simulator on the synthesized and on the routed netlist, with the
+#. Six top-level replays run in the event-driven simulator on the synthesized and on the routed netlist, with the
    kit's cell and SRAM models, from an unknown state. Two use the hgp16 code (MB = 8, NB = 24, Z = 16).
    ``replay_random_hgp`` has 50 decisions with real decoding and the post-processor disabled. ``replay_osd_layout``
    has 15 decisions at cap 4 with OSD enabled at K 16 (the K_MAX of the layout build) and L 4. Its frames are solved
    by a sweep winner other than x0, solved by x0, failed or converged, and solved frames are accepted or rejected by
    the check mask, the OSD threshold and the cost limit. The OSD counters and both OSD histograms are read back
    twice. ``replay_osd_sliding`` runs sliding-window attempts whose middle windows are solved or failed by OSD,
-   with the carry patch, and ``replay_osd_fail`` has OSD failures on unsatisfiable residuals. The port checker of the testbench fails a test if any control output (``s_axis_tready_o``,
-   ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``, ``m_axis_tlast_o``) is x or z in any cycle after
-   reset.
+   with the carry patch, and ``replay_osd_fail`` has OSD failures on unsatisfiable residuals.
+   ``replay_erasure_codes`` decodes bb144 and bb90_r2 jobs with flag beats, and ``replay_erasure_bins`` reads back
+   the erased-count histogram. None of the six enables DEM columns. The port checker of the testbench fails a test
+   if any control output (``s_axis_tready_o``, ``m_axis_tvalid_o``, ``pready_o``, ``pslverr_o``, ``irq_o``,
+   ``m_axis_tlast_o``) is x or z in any cycle after reset.
 
-Every step passed in the last run, on the RTL with the split decoder core and the selection's timing changes, against
-1.5 ns of setup uncertainty (about 16 minutes on six cores of the 8-core machine while other runs used the rest), and
-its figures are given in the results table of the README. The four replays took 2 to 11 s of wall time per netlist.
-Their testbench reads no checker of the design, because none is bound to a netlist (``IMB_NETLIST``). In the run
-before, the carry-beat cover count of the testbench still read the ingest checker, so the replays did not build on
-either netlist. The layout is timed with the kit's standard-cell
-Liberty files (``SLOW_LIB_FILES`` and ``FAST_LIB_FILES`` in syn/layout/config.mk), the same files that synthesis and
-the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level simulation with SDF
-timing were not run. The gate-level replays have no timeout, flush or reset.
+Every step passed in the last run, on the current RTL, against 1.5 ns of setup uncertainty (38 minutes on the shared
+8-core machine while synthesis, proofs and simulations ran beside it), and its figures are given in the results table
+of the README. The six replays took 42 s on the synthesized and 71 s on the routed netlist in all. Their testbench
+reads no checker of the design, because none is bound to a netlist (``IMB_NETLIST``). The layout is timed with the
+kit's standard-cell Liberty files (``SLOW_LIB_FILES`` and ``FAST_LIB_FILES`` in syn/layout/config.mk), the same files
+that synthesis and the equivalence checker read. KLayout DRC and LVS of the GDS, IR-drop limits and gate-level
+simulation with SDF timing were not run. The gate-level replays have no timeout, flush or reset.
 Open points are kept in dv/known_issues.txt.

@@ -97,8 +97,7 @@ its banks and commit sequence, and its tables, and the post-processor's column l
 packed struct. Both changes were proved equal to the design before them at full size and leave every port and
 register as it was. `make coverage` fails on a missed cover property, a planted fault counts as killed only when its
 test started and then failed, and the full latency proofs with the post-processor run in `make formal` again at Z 2
-and 3. The `make synth` and `make pnr` figures below were measured on the design before these two changes and were not
-measured again.
+and 3.
 
 The erasure-aware priors are added as specified in the interface specification (Erasure-aware priors), with their
 model, tests, proofs and planted faults. With FB = 0 (the reset value) the block behaves as before, except that the ID
@@ -155,12 +154,12 @@ changes below, which the specification states:
 | DEM columns in sliding-window mode: worst latency from TLAST, full size, BPR 1, W 8, C 7, cap 32, NX 64, OSD in every window, one round every 64 cycles | 448 cycles, no overrun | 402 cycles, no overrun | `make test` (test `dem_sliding_latency`) |
 | Latency with NX = 0 against the design before the DEM columns | equal | equal: 319 cycles (OSD off) and 399 cycles (OSD on) in both | `make test` (tests `latency`, `osd_latency`) |
 | Cells of the post-processor alone at full size (K_MAX 32) | at most a quarter of the 1,093,704 cells of the block without it (273,426) | 306,136 cells, 27,156 registers with the DEM columns, missed (known issue `area-osd`); 256,453 cells and 26,900 registers before them | `make synth SYNTH_TOP=imb_osd` |
-| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.336 ns to spare with the DEM columns (0.075 ns before them; see known issue `timing`) | `make synth` |
-| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.459 ns to spare with the DEM columns (the post-processor's selection, `u_osd.u_select.select_s2_q` to `late_s3_q`); 0.075 ns before them (`u_ingest.u_desc_fifo.read_ptr_q` to `u_ingest.flags_q`) | `make synth` |
-| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.336 ns (`paddr_i` to the APB read data register) and 2.966 ns (output FIFO to `m_axis_tdata_o`) to spare with the DEM columns (0.245 ns and 3.049 ns before them) | `make synth` |
-| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 3.876 ns with the DEM columns (the selection's key store, `u_osd.u_select.record_count_q` to `record_q`), by 4.41 ns before them; see known issue `timing` | `make synth` |
+| Clock at the slow corner, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | met with 0.143 ns to spare (`paddr_i` to the APB read data register; see known issue `timing`) | `make synth` |
+| Worst register-to-register path, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.458 ns to spare (the post-processor's selection, `u_osd.u_select.select_s2_q` to `late_s3_q`) | `make synth` |
+| Worst input-to-register and register-to-output paths, full size, synthesis estimate, 1.5 ns of setup uncertainty | 64 MHz | 0.143 ns (`paddr_i` to the APB read data register) and 3.183 ns (output FIFO to `m_axis_tdata_o`) to spare | `make synth` |
+| Worst register-to-register path, full size, at an ideal clock with wire loads by fan-out, 1.5 ns of setup uncertainty | 64 MHz | missed by 3.396 ns (the check-node path, `u_core.layer_s2_q` to the minimum groups `group_s3_q`); see known issue `timing` | `make synth` |
 | Paths from an input to an output in the same cycle, full size | none | none | `make synth` |
-| Cells and area at full size | none stated | 1,720,859 cells, 116,490 registers, 22.29 mm2 with the DEM columns (1,415,419 cells, 91,490 registers and 18.50 mm2 before them, known issue `area-dem`) | `make synth` |
+| Cells and area at full size | none stated | 1,723,383 cells, 116,490 registers, 22.30 mm2 (known issue `area-dem`) | `make synth` |
 | Cells of the erasure-aware priors (difference of two full-size runs) | about 20,000 to 25,000 cells, under 2% of the block (plan) | 31,420 cells (2.3%) and 5,045 registers, above the plan's estimate (known issue `area`) | `make synth` |
 | Fixed-point against floating-point, accepted-frame failure rate and acceptance | within 10% | within 10% at every gated point (worst -9.9%); on side seeds, not gated, bb144 at p = 0.04 missed on two of four (known issue `compare-seeds`) | `make compare` |
 | Sliding-window mode, fixed point against floating point, threshold 8, 100,000 attempts at three error rates with the same error patterns | within 10% | within 10% at every point (worst -5.2%) | `make compare` |
@@ -175,13 +174,13 @@ changes below, which the specification states:
 | CPU time of each CI target, 2 cores | none stated | lint 51 s, vectors 147 s, test 566 s, mutants 1,484 s, formal 3,452 s, coverage 5,417 s | `.ci/run` (build/times.txt) |
 | Longest task of `make formal`, process time | 8 minutes | 398 s (`latency` task `prove_dem_z3`) in the 6-core run; 296 s for `core_order` task `order` | `.ci/run` (`make formal`) |
 | Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s before the erasure-aware priors, missed (known issue `verilator-full-size`); not measured apart on the current design | `make coverage` (build step, measured apart) |
-| Cells of the layout build, synthesis | none stated | 471,784 cells, 36,497 registers, 6 SRAM macros with the DEM columns (405,837 and 31,717 before them) | `make pnr` |
-| Cells, area and utilization of the layout build after routing | none stated | 520,793 standard cells and 6 SRAM macros, 6.50 mm2 of cells in a 12.43 mm2 core, 52.3% utilization, with the DEM columns (450,238 cells in a 10.85 mm2 core before them) | `make pnr` |
-| Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.266 ns / 5.021 ns with the DEM columns (0.608 ns / 5.167 ns before them) | `make pnr` |
-| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.445 ns / 0.193 ns with the DEM columns (0.350 ns / 0.187 ns before them) | `make pnr` |
-| Router DRC violations and open nets, layout build | none | 0 and 0, with the DEM columns and before them | `make pnr` |
-| Routed netlist against the RTL, layout build | proved equal | proved equal with the DEM columns and before them, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
-| Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch) and 16 of 16 in `replay_osd_fail`; no x or z on a control output after reset. With the erasure-aware priors these four passed in `make pnr`, and `replay_erasure_codes` (bb144 and bb90_r2 with flag beats) and `replay_erasure_bins` (the erased-count histogram), which `make pnr-gates` now adds, passed on the same two netlists with the same runner command afterwards  With the DEM columns, `make pnr` ran the same six replays on both netlists of the layout build and all passed; none of them enables DEM columns, and no DEM replay was run at gate level (known issue `pnr-gate-tests`) | `make pnr` (step `make pnr-gates`) |
+| Cells of the layout build, synthesis | none stated | 471,530 cells, 36,497 registers, 6 SRAM macros | `make pnr` |
+| Cells, area and utilization of the layout build after routing | none stated | 518,890 standard cells and 6 SRAM macros, 6.49 mm2 of cells in a 12.42 mm2 core, 52.3% utilization | `make pnr` |
+| Worst setup slack at 64 MHz after routing, 1.5 ns of setup uncertainty, layout build, slow / fast corner | no negative slack | 0.847 ns / 5.094 ns (the slow figure is the reset recovery check from `rst_ni`, the clock paths have 0.954 ns) | `make pnr` |
+| Worst hold slack after routing, layout build, slow / fast corner | no negative slack | 0.374 ns / 0.169 ns | `make pnr` |
+| Router DRC violations and open nets, layout build | none | 0 and 0 | `make pnr` |
+| Routed netlist against the RTL, layout build | proved equal | proved equal, no unknown value of the RTL taken as a match, six macros compared at their pins | `make pnr` |
+| Replays on the synthesized and the routed netlist from an unknown state, control outputs known after reset | passes | passes on both: 50 of 50 decisions matched in `replay_random_hgp` (hgp16, no OSD frame), 15 of 15 in `replay_osd_layout` (hgp16, K 16, L 4, 13 OSD passes, 11 solved, 8 of them by a sweep winner other than x0, 7 accepted through OSD), 20 of 20 in `replay_osd_sliding` (middle windows solved and failed by OSD, the carry patch), 16 of 16 in `replay_osd_fail`, 34 of 34 in `replay_erasure_codes` (bb144 and bb90_r2 with flag beats) and 48 of 48 in `replay_erasure_bins` (the erased-count histogram); no x or z on a control output after reset. None of them enables DEM columns (known issue `pnr-gate-tests`) | `make pnr` (step `make pnr-gates`) |
 
 The comparison figures are given in the verification plan (Number-format comparison). The `make synth` timing figures
 are the synthesis estimate of the layout, taken from the timing report that `make synth` writes into its build
@@ -202,10 +201,10 @@ task's time (known issues `formal-extra`, `formal-converged-z` and `formal-osd`)
 the order proofs stay in `make formal`.
 
 The layout figures are of the layout build (rtl/imb_layout.f, lifting size up to 16 instead of 64 and K_MAX 16
-instead of 32), not of the full build. The full build, at about 1.42 million cells, is only synthesized and timed
-(`make synth`), because its layout would take the flow several times as long as the layout build's, which took about
-10 to 35 minutes with the post-processor on a shared 8-core machine. The layout build keeps every unit and the whole
-structure of the datapath (8 block-rows, 24 block-columns, 12 slots) at about 406,000 cells, and its LLR and support
+instead of 32), not of the full build. The full build, at about 1.72 million cells, is only synthesized and timed
+(`make synth`), because its layout would take the flow several times as long as the layout build's, whose last run of
+`make pnr` took 38 minutes on a shared 8-core machine. The layout build keeps every unit and the whole structure of
+the datapath (8 block-rows, 24 block-columns, 12 slots) at about 472,000 cells, and its LLR and support
 tables map to six SRAM macros through the RAM wrapper's own mapping. Its timing is a sign-off of that structure at 64
 MHz, not of the full-size wire lengths. The steps of `make pnr` are described in the verification plan (Sign-off),
 and the tools that run them, with their versions, in tools/.
