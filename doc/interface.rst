@@ -289,8 +289,9 @@ the presented beat is checked in the order of the table. The first rule that app
 A beat that starts a job is also checked against rules d, e and good, so a starting beat with TLAST closes its job at
 once, as a frame error unless MB is 1. In idle, a beat with round index 0 starts a job. Any other beat is dropped and,
 unless it carries TLAST, ingest moves to discard. In discard, a beat with round index 0 and a tag other than that of
-the last job started starts a new job. Every other beat is dropped, and a dropped TLAST beat returns ingest to idle. A
-lost last beat upstream therefore costs one decision, not two.
+the last job started starts a new job. While no job has been started since reset, a beat with round index 0 starts a
+job in discard whatever its tag. Every other beat is dropped, and a dropped TLAST beat returns ingest to idle. A lost
+last beat upstream therefore costs one decision, not two.
 
 Every job closed by ingest, normally or as a frame error, yields exactly one decision beat. A frame-error job is not
 decoded. Its decision carries status frame error and its raw outcome word, or 0 when it was closed without a TLAST
