@@ -168,9 +168,9 @@ changes below, which the specification states:
 | DEM columns (bb144 with 34 and hgp16 with 64 DEM columns, each the sum of two data columns at its own rate, OSD off), fixed point against floating point, 20,000 patterns at three error rates | within 10% | within 10% at every point: acceptance -2.3% to +0.3%, failure rate -6.9% to +5.0%; decoding with the DEM columns against ignoring them on the same patterns halves the failure rate of bb144 at p = 0.05 (5.24e-02 to 2.67e-02 in fixed point) | `make compare` (mode `dem`) |
 | Erasure-aware priors against flags ignored, same patterns, fixed point | none stated | acceptance up and accepted-frame failure rate down at every point, for example bb144 at p = 0.05: 2,008 to 6,226 accepted, failure rate 0.159 to 0.069 | `make compare` |
 | RTL line and branch coverage, reduced and full-size builds with the unit testbenches | 90% | 100% lines and 100% branches merged (2,029 and 1,203) with the DEM columns, 99.8% and 99.5% on the full-size build alone, 112 of 112 cover properties hit | `make coverage` (in the 6-core CI script run) |
-| CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | not measured with the DEM columns (the machine was shared with the 2-core run); bound to 6 of the 8 cores (`taskset -c 2-7`) beside the 2-core run: 2,110 s (35 minutes), every target passed: 161 tests, 104 killed, 10 equivalent and 2 waived planted faults, 67 proof tasks, 169 coverage runs. Before the DEM columns, on 8 cores: 1,406 s | `.ci/run` (build/times.txt) |
+| CI run (`.ci/run`, clean clone, empty home folder), 8 cores | 45 minutes, aiming at 30 | missed: after the discard fix one run on all 8 cores passed every target but coverage, which was still running at 3,550 s when the run was left (known issue `ci-time-dem`, a slower machine that day); with the DEM columns, bound to 6 cores beside the 2-core run, 2,110 s | `.ci/run` (build/times.txt) |
 | CPU time of each CI target, 6 cores | none stated | lint 46 s, vectors 136 s, test 1,628 s, mutants 1,597 s, formal 3,730 s, coverage 5,301 s | `.ci/run` (build/times.txt) |
-| CI run, 2 cores (`taskset -c 0,1`) | 100 minutes | 5,576 s (93 minutes) with the DEM columns, on the commit before the coverage exclusions were moved with their lines: every target passed but `make coverage`, whose 169 runs all passed and whose report stopped on a stale exclusion line; the same report with the moved exclusions passes (6-core run). 4,797 s (80 minutes) before the DEM columns | `.ci/run` (build/times.txt) |
+| CI run, 2 cores (`taskset -c 0,1`) | 100 minutes | not measured after the discard fix (known issue `ci-time-dem`); 5,576 s (93 minutes) with the DEM columns, on the commit before the coverage exclusions were moved with their lines: every target passed but `make coverage`, whose 169 runs all passed and whose report stopped on a stale exclusion line; the same report with the moved exclusions passes (6-core run). 4,797 s (80 minutes) before the DEM columns | `.ci/run` (build/times.txt) |
 | CPU time of each CI target, 2 cores | none stated | lint 51 s, vectors 147 s, test 566 s, mutants 1,484 s, formal 3,452 s, coverage 5,417 s | `.ci/run` (build/times.txt) |
 | Longest task of `make formal`, process time | 8 minutes | 398 s (`latency` task `prove_dem_z3`) in the 6-core run; 296 s for `core_order` task `order` | `.ci/run` (`make formal`) |
 | Full-size Verilator build with coverage, CPU time | 5 minutes | 1,007 s before the erasure-aware priors, missed (known issue `verilator-full-size`); not measured apart on the current design | `make coverage` (build step, measured apart) |
